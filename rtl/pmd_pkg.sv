@@ -1,0 +1,256 @@
+// Build configuration, derived sizes and shared encodings of the block.
+package pmd_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned BINS;
+    int unsigned MATERIALS;
+    int unsigned MAX_DEGREE;
+    int unsigned LANES;
+    int unsigned PIXELS_MAX;
+    int unsigned GROUPS;
+  } pmd_cfg_t;
+
+`ifndef PMD_BINS
+`define PMD_BINS 4
+`endif
+`ifndef PMD_MATERIALS
+`define PMD_MATERIALS 3
+`endif
+`ifndef PMD_MAX_DEGREE
+`define PMD_MAX_DEGREE 3
+`endif
+`ifndef PMD_LANES
+`define PMD_LANES 8
+`endif
+`ifndef PMD_PIXELS_MAX
+`define PMD_PIXELS_MAX 4096
+`endif
+`ifndef PMD_GROUPS
+`define PMD_GROUPS 64
+`endif
+
+  localparam pmd_cfg_t PMD_CFG_DEFAULT = '{
+      BINS: `PMD_BINS,
+      MATERIALS: `PMD_MATERIALS,
+      MAX_DEGREE: `PMD_MAX_DEGREE,
+      LANES: `PMD_LANES,
+      PIXELS_MAX: `PMD_PIXELS_MAX,
+      GROUPS: `PMD_GROUPS
+  };
+
+  // FIXED WIDTHS
+  localparam int unsigned COUNT_W = 16;  // raw bin count
+  localparam int unsigned CORR_W = 20;  // corrected bin count
+  localparam int unsigned X_W = 16;  // line integral, unsigned Q4.12
+  localparam int unsigned COEF_W = 24;  // polynomial and rate coefficients
+  localparam int unsigned ACC_W = 32;  // Horner stack and result
+  localparam int unsigned OUT_W = 16;  // packed material
+  localparam int unsigned FLAG_W = 8;
+  localparam int unsigned SUMMARY_W = 8;
+  localparam int unsigned VIEW_W = 32;
+  localparam int unsigned FLUX_W = 32;
+  localparam int unsigned RATE_SEGMENTS = 32;
+  localparam int unsigned RATE_SHIFT_W = 5;
+  localparam int unsigned RATE_SHIFT_MAX = 16;
+  localparam int unsigned OUT_SHIFT_W = 4;
+  localparam int unsigned DEGREE_W = 3;
+  localparam int unsigned TIMEOUT_W = 24;
+  localparam int unsigned LOG_FRAC_W = 20;  // fraction bits of the internal log
+  localparam int unsigned LOG_W = 25;  // internal log, unsigned Q5.20
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned COEF_LATENCY = 3;  // lane request to coefficient at the lane
+  localparam int unsigned MAP_LATENCY = 2;  // group-map request to group
+
+  // DERIVED SIZES
+  function automatic int unsigned binomial(int unsigned n, int unsigned k);
+    int unsigned result;
+    result = 1;
+    for (int unsigned i = 1; i <= k; i++) begin
+      result = result * (n - k + i) / i;
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned slot_groups(pmd_cfg_t cfg);
+    return (cfg.MATERIALS > 3) ? cfg.MATERIALS : 3;
+  endfunction
+
+  function automatic int unsigned terms(pmd_cfg_t cfg, int unsigned degree);
+    return binomial(cfg.BINS + degree, degree);
+  endfunction
+
+  function automatic int unsigned slots(pmd_cfg_t cfg, int unsigned degree);
+    return slot_groups(cfg) * terms(cfg, degree);
+  endfunction
+
+  function automatic int unsigned rounds(pmd_cfg_t cfg, int unsigned degree);
+    return (slots(cfg, degree) + cfg.LANES - 1) / cfg.LANES;
+  endfunction
+
+  function automatic int unsigned rows(pmd_cfg_t cfg);
+    return rounds(cfg, cfg.MAX_DEGREE);
+  endfunction
+
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value > 1) ? $clog2(value) : 1;
+  endfunction
+
+  function automatic int unsigned seq_width(pmd_cfg_t cfg);
+    return $clog2(2 * cfg.LANES);
+  endfunction
+
+  function automatic int unsigned pixel_width(pmd_cfg_t cfg);
+    return $clog2(cfg.PIXELS_MAX);
+  endfunction
+
+  function automatic int unsigned group_width(pmd_cfg_t cfg);
+    return clog2_min1(cfg.GROUPS);
+  endfunction
+
+  function automatic int unsigned row_width(pmd_cfg_t cfg);
+    return clog2_min1(rows(cfg));
+  endfunction
+
+  function automatic int unsigned slot_width(pmd_cfg_t cfg);
+    return $clog2(rows(cfg) * cfg.LANES);
+  endfunction
+
+  function automatic int unsigned bank_addr_width(pmd_cfg_t cfg);
+    return row_width(cfg) + group_width(cfg);
+  endfunction
+
+  function automatic int unsigned table_addr_width(pmd_cfg_t cfg);
+    int unsigned coef_width;
+    coef_width = group_width(cfg) + slot_width(cfg);
+    return (coef_width > pixel_width(cfg)) ? coef_width : pixel_width(cfg);
+  endfunction
+
+  function automatic int unsigned table_data_width(pmd_cfg_t cfg);
+    return (cfg.BINS * X_W > AXI_DATA_W) ? cfg.BINS * X_W : AXI_DATA_W;
+  endfunction
+
+  function automatic int unsigned out_data_width(pmd_cfg_t cfg);
+    return (cfg.MATERIALS * OUT_W + FLAG_W > 56) ? cfg.MATERIALS * OUT_W + FLAG_W : 56;
+  endfunction
+
+  function automatic int unsigned air_beats(pmd_cfg_t cfg);
+    return (cfg.BINS + 3) / 4;
+  endfunction
+
+  // PIXEL FLAGS
+  localparam int unsigned FLAG_STARVED = 0;
+  localparam int unsigned FLAG_SATURATED = 1;
+  localparam int unsigned FLAG_REPLACED = 2;
+  localparam int unsigned FLAG_UNREPLACEABLE = 3;
+  localparam int unsigned FLAG_RANGE = 4;
+  localparam int unsigned FLAG_PADDED = 5;
+  localparam int unsigned FLAG_CLIPPED = 6;
+
+  // flags that make PIXEL_FLAGS in the trailer
+  localparam logic [FLAG_W-1:0] FLAG_QUALITY_MASK = 8'b0101_1111;
+
+  // VIEW ERROR SUMMARY
+  localparam int unsigned SUM_TRUNCATED = 0;
+  localparam int unsigned SUM_OVERLONG = 1;
+  localparam int unsigned SUM_SEQ_GAP = 2;
+  localparam int unsigned SUM_FLUX_FAULT = 3;
+  localparam int unsigned SUM_NEW_CALIBRATION = 4;
+  localparam int unsigned SUM_PIXEL_FLAGS = 5;
+
+  // TABLES
+  typedef enum logic [2:0] {
+    TABLE_RATE = 3'd0,
+    TABLE_AIR  = 3'd1,
+    TABLE_BAD  = 3'd2,
+    TABLE_MAP  = 3'd3,
+    TABLE_COEF = 3'd4
+  } pmd_table_e;
+
+  localparam int unsigned COPY_TABLES = 4;  // RATE, AIR, BAD and MAP have two copies
+
+  typedef struct packed {
+    logic map;
+    logic bad;
+    logic air;
+    logic rate;
+  } pmd_select_t;
+
+  // committed parameters of one calibration epoch
+  typedef struct packed {
+    logic [DEGREE_W-1:0]     degree;
+    logic [FLUX_W-1:0]       flux_ref;
+    logic [COUNT_W-1:0]      starve_min;
+    logic [COUNT_W-1:0]      sat_level;
+    logic [RATE_SHIFT_W-1:0] rate_shift;
+    logic [X_W-1:0]          x_max;
+  } pmd_params_t;
+
+  // LOADER ERROR CODES
+  typedef enum logic [3:0] {
+    LOAD_OK             = 4'd0,
+    LOAD_ERR_AXI        = 4'd1,
+    LOAD_ERR_CRC        = 4'd2,
+    LOAD_ERR_TYPE       = 4'd3,
+    LOAD_ERR_ALIGN      = 4'd4,
+    LOAD_ERR_LENGTH     = 4'd5,
+    LOAD_ERR_GROUP      = 4'd6,
+    LOAD_ERR_LIVE       = 4'd7,
+    LOAD_ERR_INVALID    = 4'd8,
+    LOAD_ERR_INCOMPLETE = 4'd9,
+    LOAD_ERR_MAP_ENTRY  = 4'd10,
+    LOAD_ERR_LOST       = 4'd11
+  } pmd_load_error_e;
+
+  // INTERRUPT EVENTS
+  localparam int unsigned IRQ_LOAD_DONE = 0;
+  localparam int unsigned IRQ_LOAD_ERROR = 1;
+  localparam int unsigned IRQ_COMMIT_DONE = 2;
+  localparam int unsigned IRQ_TRUNCATED = 3;
+  localparam int unsigned IRQ_OVERLONG = 4;
+  localparam int unsigned IRQ_ORPHAN = 5;
+  localparam int unsigned IRQ_SEQ_GAP = 6;
+  localparam int unsigned IRQ_FLUX_FAULT = 7;
+  localparam int unsigned IRQ_W = 8;
+
+  // REGISTER OFFSETS
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD0 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_PIXELS_PER_VIEW = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_ROW_PIXELS = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_VIEW_CLOSE_TIMEOUT = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_DEGREE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_FLUX_REF = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_STARVE_MIN = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_SAT_LEVEL = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_RATE_SHIFT = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_X_MAX = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_OUT_SHIFT = 12'h060;  // one word a material
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVE_DEGREE = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_BASE_LO = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_BASE_HI = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_COUNT = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_LOAD_CTRL = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOAD_STATUS = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_VIEW_COUNT = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_ORPHAN_COUNT = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] REG_CUT_COUNT = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] REG_GAP_COUNT = 12'h20C;
+  localparam logic [APB_ADDR_W-1:0] REG_TRUNC_COUNT = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] REG_PIXEL_COUNT = 12'h214;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_VIEW = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_SUMMARY = 12'h304;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_FLAG_COUNT = 12'h310;  // one word a flag, 0 to 6
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_MIN = 12'h340;  // one word a material
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_MAX = 12'h360;  // one word a material
+
+  localparam logic [31:0] ID_VALUE = 32'h504D_4401;
+
+endpackage
