@@ -12,22 +12,22 @@ package pmd_pkg;
   } pmd_cfg_t;
 
 `ifndef PMD_BINS
-`define PMD_BINS 4
+  `define PMD_BINS 4
 `endif
 `ifndef PMD_MATERIALS
-`define PMD_MATERIALS 3
+  `define PMD_MATERIALS 3
 `endif
 `ifndef PMD_MAX_DEGREE
-`define PMD_MAX_DEGREE 3
+  `define PMD_MAX_DEGREE 3
 `endif
 `ifndef PMD_LANES
-`define PMD_LANES 8
+  `define PMD_LANES 8
 `endif
 `ifndef PMD_PIXELS_MAX
-`define PMD_PIXELS_MAX 4096
+  `define PMD_PIXELS_MAX 4096
 `endif
 `ifndef PMD_GROUPS
-`define PMD_GROUPS 64
+  `define PMD_GROUPS 64
 `endif
 
   localparam pmd_cfg_t PMD_CFG_DEFAULT = '{

@@ -1,0 +1,586 @@
+// Material-decomposition front end: count frames in, material line integrals out.
+module pmd_top
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t    CFG    = PMD_CFG_DEFAULT,
+    parameter int unsigned ADDR_W = 32,
+    parameter int unsigned ID_W   = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // counter frames
+    input  logic [CFG.BINS*COUNT_W-1:0] s_axis_tdata,
+    input  logic                        s_axis_tuser,
+    input  logic                        s_axis_tvalid,
+    output logic                        s_axis_tready,
+
+    // material line integrals and trailers
+    output logic [out_data_width(CFG)-1:0] m_axis_tdata,
+    output logic                           m_axis_tlast,
+    output logic                           m_axis_tvalid,
+    input  logic                           m_axis_tready,
+
+    // calibration read master
+    output logic [      ID_W-1:0] m_axi_arid,
+    output logic [    ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [      ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // registers
+    input  logic [  APB_ADDR_W-1:0] s_apb_paddr,
+    input  logic                    s_apb_psel,
+    input  logic                    s_apb_penable,
+    input  logic                    s_apb_pwrite,
+    input  logic [  APB_DATA_W-1:0] s_apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] s_apb_pstrb,
+    input  logic [             2:0] s_apb_pprot,
+    output logic [  APB_DATA_W-1:0] s_apb_prdata,
+    output logic                    s_apb_pready,
+    output logic                    s_apb_pslverr,
+
+    output logic irq_o
+);
+
+  // SIZES
+  localparam int unsigned BINS = CFG.BINS;
+  localparam int unsigned MATERIALS = CFG.MATERIALS;
+  localparam int unsigned LANES = CFG.LANES;
+  localparam int unsigned GROUPS = CFG.GROUPS;
+  localparam int unsigned SEQ_W = seq_width(CFG);
+  localparam int unsigned PIX_W = pixel_width(CFG);
+  localparam int unsigned GROUP_W = group_width(CFG);
+  localparam int unsigned LANE_W = clog2_min1(LANES);
+  localparam int unsigned BANK_ADDR_W = bank_addr_width(CFG);
+  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
+  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
+
+  // PAYLOADS
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic [PIX_W-1:0]  index;
+    logic              row_end;
+    logic              view_first;
+    logic              view_last;
+    logic              epoch;
+    logic [FLAG_W-1:0] flags;
+  } tag_t;
+
+  typedef struct packed {
+    tag_t                         tag;
+    logic [FLUX_W-1:0]            flux;
+    logic [BINS-1:0][COUNT_W-1:0] count;
+  } raw_pixel_t;
+
+  typedef struct packed {
+    tag_t                        tag;
+    logic [FLUX_W-1:0]           flux;
+    logic [BINS-1:0]             starved;
+    logic [BINS-1:0][CORR_W-1:0] count;
+  } corr_pixel_t;
+
+  typedef struct packed {
+    tag_t                     tag;
+    logic [BINS-1:0][X_W-1:0] x;
+  } line_pixel_t;
+
+  typedef struct packed {
+    tag_t                     tag;
+    logic [GROUP_W-1:0]       group;
+    logic [DEGREE_W-1:0]      degree;
+    logic [BINS-1:0][X_W-1:0] x;
+  } lane_operand_t;
+
+  typedef struct packed {
+    tag_t                            tag;
+    logic [MATERIALS-1:0][ACC_W-1:0] acc;
+  } result_t;
+
+  typedef struct packed {
+    logic [VIEW_W-1:0]    view;
+    logic [15:0]          received;
+    logic [SUMMARY_W-1:0] summary;
+  } view_record_t;
+
+  typedef struct packed {
+    pmd_table_e              table_id;
+    logic                    copy;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [TABLE_DATA_W-1:0] data;
+  } table_write_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [BANK_ADDR_W-1:0] addr;
+  } coef_request_t;
+
+  typedef logic [COEF_W-1:0] coef_response_t;
+
+  // RESET
+  logic rst_n;
+
+  pmd_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // NETS
+  logic                                                               admit;
+  logic                                                               raw_valid;
+  logic                                                               raw_ready;
+  raw_pixel_t                                                         raw_pixel;
+  logic                                                               corr_valid;
+  logic                                                               corr_ready;
+  corr_pixel_t                                                        corr_pixel;
+  logic                                                               line_valid;
+  logic                                                               line_ready;
+  line_pixel_t                                                        line_pixel;
+  logic                                                               clean_valid;
+  logic                                                               clean_ready;
+  line_pixel_t                                                        clean_pixel;
+  logic                                                               record_valid;
+  logic                                                               record_ready;
+  view_record_t                                                       record;
+
+  logic                                                               header_accept;
+  logic                                                               header_epoch;
+  logic                                                               header_new_calibration;
+  logic                                                               hold_header;
+  logic                                                               view_active;
+  logic                                                               ev_view;
+  logic                                                               ev_orphan;
+  logic                                                               ev_cut;
+  logic                                                               ev_gap;
+  logic                                                               ev_truncated;
+  logic                                                               ev_overlong;
+  logic                                                               ev_flux_fault;
+
+  logic                                                               map_req_valid;
+  logic            [     PIX_W-1:0]                                   map_req_index;
+  logic                                                               map_req_copy;
+  logic            [   GROUP_W-1:0]                                   map_rsp_group;
+
+  logic            [     LANES-1:0]                                   lane_ready;
+  logic            [     LANES-1:0]                                   issue;
+  logic            [     LANES-1:0]                                   issue_set;
+  lane_operand_t   [     LANES-1:0][            1:0]                  operand;
+  logic                                                               credit_return;
+
+  logic            [    LANE_W-1:0]                                   phase;
+  coef_request_t   [     LANES-1:0]                                   coef_request;
+  coef_response_t  [     LANES-1:0]                                   coef_response;
+
+  logic                                                               result_valid;
+  result_t                                                            result;
+
+  logic                                                               pixel_done;
+  logic                                                               pixel_done_epoch;
+
+  logic                                                               table_write_valid;
+  table_write_t                                                       table_write;
+
+  pmd_params_t     [           1:0]                                   params;
+  pmd_select_t     [           1:0]                                   select;
+  logic            [           1:0][  MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
+  logic            [           1:0][     GROUPS-1:0]                  group_mask;
+  logic                                                               active_epoch;
+  logic                                                               calibrated;
+
+  logic                                                               enable;
+  logic            [       PIX_W:0]                                   pixels_per_view;
+  logic            [       PIX_W:0]                                   row_pixels;
+  logic            [ TIMEOUT_W-1:0]                                   close_timeout;
+  pmd_params_t                                                        staged_params;
+  logic            [ MATERIALS-1:0][OUT_SHIFT_W-1:0]                  staged_out_shift;
+  logic            [          63:0]                                   desc_base;
+  logic            [           7:0]                                   desc_count;
+  logic                                                               quiesce;
+  logic                                                               load_request;
+
+  logic                                                               load_start;
+  logic                                                               load_busy;
+  logic                                                               load_done;
+  logic                                                               load_error;
+  pmd_load_error_e                                                    load_error_code;
+  logic            [           7:0]                                   load_error_index;
+  pmd_select_t                                                        load_tables;
+  logic                                                               load_map_mask_valid;
+  logic            [    GROUPS-1:0]                                   load_map_mask;
+  logic                                                               hold_request;
+  logic                                                               hold_granted;
+  logic                                                               load_lost;
+
+  logic                                                               commit_pending;
+  logic                                                               start_held;
+  logic                                                               ev_commit;
+  logic                                                               in_flight;
+
+  logic            [    VIEW_W-1:0]                                   stat_view;
+  logic            [          31:0]                                   stat_summary;
+  logic            [FLAG_CLIPPED:0][           31:0]                  stat_flag_count;
+  logic            [ MATERIALS-1:0][      OUT_W-1:0]                  stat_min;
+  logic            [ MATERIALS-1:0][      OUT_W-1:0]                  stat_max;
+  logic            [           5:0][           31:0]                  counters;
+
+  assign admit = enable & calibrated;
+
+  // INGRESS AND VIEW CHECKER
+  pmd_ingress #(
+      .CFG          (CFG),
+      .raw_pixel_t  (raw_pixel_t),
+      .view_record_t(view_record_t)
+  ) u_ingress (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .s_axis_tdata_i          (s_axis_tdata),
+      .s_axis_tuser_i          (s_axis_tuser),
+      .s_axis_tvalid_i         (s_axis_tvalid),
+      .s_axis_tready_o         (s_axis_tready),
+      .admit_i                 (admit),
+      .pixels_per_view_i       (pixels_per_view),
+      .row_pixels_i            (row_pixels),
+      .close_timeout_i         (close_timeout),
+      .header_epoch_i          (header_epoch),
+      .header_new_calibration_i(header_new_calibration),
+      .hold_header_i           (hold_header),
+      .header_accept_o         (header_accept),
+      .view_active_o           (view_active),
+      .pix_valid_o             (raw_valid),
+      .pix_ready_i             (raw_ready),
+      .pix_data_o              (raw_pixel),
+      .rec_valid_o             (record_valid),
+      .rec_ready_i             (record_ready),
+      .rec_data_o              (record),
+      .ev_view_o               (ev_view),
+      .ev_orphan_o             (ev_orphan),
+      .ev_cut_o                (ev_cut),
+      .ev_gap_o                (ev_gap),
+      .ev_truncated_o          (ev_truncated),
+      .ev_overlong_o           (ev_overlong),
+      .ev_flux_fault_o         (ev_flux_fault)
+  );
+
+  // COUNT-RATE CORRECTOR
+  pmd_rate_corr #(
+      .CFG          (CFG),
+      .raw_pixel_t  (raw_pixel_t),
+      .corr_pixel_t (corr_pixel_t),
+      .table_write_t(table_write_t)
+  ) u_rate_corr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (raw_valid),
+      .in_ready_o         (raw_ready),
+      .in_data_i          (raw_pixel),
+      .out_valid_o        (corr_valid),
+      .out_ready_i        (corr_ready),
+      .out_data_o         (corr_pixel),
+      .params_i           (params),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid),
+      .table_write_i      (table_write)
+  );
+
+  // LOG AND NORMALIZATION
+  pmd_log_norm #(
+      .CFG          (CFG),
+      .corr_pixel_t (corr_pixel_t),
+      .line_pixel_t (line_pixel_t),
+      .table_write_t(table_write_t)
+  ) u_log_norm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (corr_valid),
+      .in_ready_o         (corr_ready),
+      .in_data_i          (corr_pixel),
+      .out_valid_o        (line_valid),
+      .out_ready_i        (line_ready),
+      .out_data_o         (line_pixel),
+      .params_i           (params),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid),
+      .table_write_i      (table_write)
+  );
+
+  // BAD-PIXEL REPLACER
+  pmd_badpix #(
+      .CFG          (CFG),
+      .line_pixel_t (line_pixel_t),
+      .table_write_t(table_write_t)
+  ) u_badpix (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (line_valid),
+      .in_ready_o         (line_ready),
+      .in_data_i          (line_pixel),
+      .out_valid_o        (clean_valid),
+      .out_ready_i        (clean_ready),
+      .out_data_o         (clean_pixel),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid),
+      .table_write_i      (table_write)
+  );
+
+  // PIXEL DISTRIBUTOR
+  pmd_distrib #(
+      .CFG           (CFG),
+      .line_pixel_t  (line_pixel_t),
+      .lane_operand_t(lane_operand_t)
+  ) u_distrib (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .in_valid_i     (clean_valid),
+      .in_ready_o     (clean_ready),
+      .in_data_i      (clean_pixel),
+      .params_i       (params),
+      .select_i       (select),
+      .map_req_valid_o(map_req_valid),
+      .map_req_index_o(map_req_index),
+      .map_req_copy_o (map_req_copy),
+      .map_rsp_group_i(map_rsp_group),
+      .lane_ready_i   (lane_ready),
+      .issue_o        (issue),
+      .issue_set_o    (issue_set),
+      .operand_o      (operand),
+      .credit_return_i(credit_return)
+  );
+
+  // HORNER ARRAY
+  pmd_horner_array #(
+      .CFG            (CFG),
+      .lane_operand_t (lane_operand_t),
+      .result_t       (result_t),
+      .coef_request_t (coef_request_t),
+      .coef_response_t(coef_response_t)
+  ) u_horner_array (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .issue_i       (issue),
+      .issue_set_i   (issue_set),
+      .operand_i     (operand),
+      .lane_ready_o  (lane_ready),
+      .phase_o       (phase),
+      .coef_req_o    (coef_request),
+      .coef_rsp_i    (coef_response),
+      .result_valid_o(result_valid),
+      .result_o      (result)
+  );
+
+  // COEFFICIENT STORE
+  pmd_coef_store #(
+      .CFG            (CFG),
+      .coef_request_t (coef_request_t),
+      .coef_response_t(coef_response_t),
+      .table_write_t  (table_write_t)
+  ) u_coef_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .phase_i            (phase),
+      .req_i              (coef_request),
+      .rsp_o              (coef_response),
+      .map_req_valid_i    (map_req_valid),
+      .map_req_index_i    (map_req_index),
+      .map_req_copy_i     (map_req_copy),
+      .map_rsp_group_o    (map_rsp_group),
+      .table_write_valid_i(table_write_valid),
+      .table_write_i      (table_write)
+  );
+
+  // OUTPUT REORDER AND PACKER
+  pmd_out_pack #(
+      .CFG          (CFG),
+      .result_t     (result_t),
+      .view_record_t(view_record_t)
+  ) u_out_pack (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .result_valid_i    (result_valid),
+      .result_i          (result),
+      .rec_valid_i       (record_valid),
+      .rec_ready_o       (record_ready),
+      .rec_data_i        (record),
+      .out_shift_i       (out_shift),
+      .m_axis_tdata_o    (m_axis_tdata),
+      .m_axis_tlast_o    (m_axis_tlast),
+      .m_axis_tvalid_o   (m_axis_tvalid),
+      .m_axis_tready_i   (m_axis_tready),
+      .credit_return_o   (credit_return),
+      .pixel_done_o      (pixel_done),
+      .pixel_done_epoch_o(pixel_done_epoch)
+  );
+
+  // CALIBRATION LOADER
+  pmd_cal_loader #(
+      .CFG          (CFG),
+      .ADDR_W       (ADDR_W),
+      .ID_W         (ID_W),
+      .table_write_t(table_write_t)
+  ) u_cal_loader (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .m_axi_arid_o       (m_axi_arid),
+      .m_axi_araddr_o     (m_axi_araddr),
+      .m_axi_arlen_o      (m_axi_arlen),
+      .m_axi_arsize_o     (m_axi_arsize),
+      .m_axi_arburst_o    (m_axi_arburst),
+      .m_axi_arcache_o    (m_axi_arcache),
+      .m_axi_arprot_o     (m_axi_arprot),
+      .m_axi_arvalid_o    (m_axi_arvalid),
+      .m_axi_arready_i    (m_axi_arready),
+      .m_axi_rid_i        (m_axi_rid),
+      .m_axi_rdata_i      (m_axi_rdata),
+      .m_axi_rresp_i      (m_axi_rresp),
+      .m_axi_rlast_i      (m_axi_rlast),
+      .m_axi_rvalid_i     (m_axi_rvalid),
+      .m_axi_rready_o     (m_axi_rready),
+      .start_i            (load_start),
+      .desc_base_i        (desc_base),
+      .desc_count_i       (desc_count),
+      .degree_i           (staged_params.degree),
+      .quiesce_i          (quiesce),
+      .active_select_i    (select[active_epoch]),
+      .active_mask_i      (group_mask[active_epoch]),
+      .calibrated_i       (calibrated),
+      .hold_request_o     (hold_request),
+      .hold_granted_i     (hold_granted),
+      .table_write_valid_o(table_write_valid),
+      .table_write_o      (table_write),
+      .busy_o             (load_busy),
+      .done_o             (load_done),
+      .error_o            (load_error),
+      .error_code_o       (load_error_code),
+      .error_index_o      (load_error_index),
+      .lost_o             (load_lost),
+      .tables_o           (load_tables),
+      .map_mask_valid_o   (load_map_mask_valid),
+      .map_mask_o         (load_map_mask)
+  );
+
+  // VIEW SEQUENCER
+  pmd_view_seq #(
+      .CFG(CFG)
+  ) u_view_seq (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .load_request_i          (load_request),
+      .staged_params_i         (staged_params),
+      .staged_out_shift_i      (staged_out_shift),
+      .load_start_o            (load_start),
+      .load_busy_i             (load_busy),
+      .load_done_i             (load_done),
+      .load_error_i            (load_error),
+      .load_lost_i             (load_lost),
+      .load_tables_i           (load_tables),
+      .load_map_mask_valid_i   (load_map_mask_valid),
+      .load_map_mask_i         (load_map_mask),
+      .hold_request_i          (hold_request),
+      .hold_granted_o          (hold_granted),
+      .header_accept_i         (header_accept),
+      .view_active_i           (view_active),
+      .header_epoch_o          (header_epoch),
+      .header_new_calibration_o(header_new_calibration),
+      .hold_header_o           (hold_header),
+      .pixel_in_i              (raw_valid & raw_ready),
+      .pixel_in_epoch_i        (raw_pixel.tag.epoch),
+      .pixel_out_i             (pixel_done),
+      .pixel_out_epoch_i       (pixel_done_epoch),
+      .params_o                (params),
+      .select_o                (select),
+      .out_shift_o             (out_shift),
+      .group_mask_o            (group_mask),
+      .active_epoch_o          (active_epoch),
+      .calibrated_o            (calibrated),
+      .commit_pending_o        (commit_pending),
+      .start_held_o            (start_held),
+      .in_flight_o             (in_flight),
+      .ev_commit_o             (ev_commit)
+  );
+
+  // STATISTICS
+  pmd_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .beat_i           (m_axis_tvalid & m_axis_tready),
+      .beat_last_i      (m_axis_tlast),
+      .beat_data_i      (m_axis_tdata),
+      .ev_view_i        (ev_view),
+      .ev_orphan_i      (ev_orphan),
+      .ev_cut_i         (ev_cut),
+      .ev_gap_i         (ev_gap),
+      .ev_truncated_i   (ev_truncated),
+      .stat_view_o      (stat_view),
+      .stat_summary_o   (stat_summary),
+      .stat_flag_count_o(stat_flag_count),
+      .stat_min_o       (stat_min),
+      .stat_max_o       (stat_max),
+      .counters_o       (counters)
+  );
+
+  // REGISTERS
+  pmd_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .paddr_i           (s_apb_paddr),
+      .psel_i            (s_apb_psel),
+      .penable_i         (s_apb_penable),
+      .pwrite_i          (s_apb_pwrite),
+      .pwdata_i          (s_apb_pwdata),
+      .pstrb_i           (s_apb_pstrb),
+      .pprot_i           (s_apb_pprot),
+      .prdata_o          (s_apb_prdata),
+      .pready_o          (s_apb_pready),
+      .pslverr_o         (s_apb_pslverr),
+      .enable_o          (enable),
+      .pixels_per_view_o (pixels_per_view),
+      .row_pixels_o      (row_pixels),
+      .close_timeout_o   (close_timeout),
+      .staged_params_o   (staged_params),
+      .staged_out_shift_o(staged_out_shift),
+      .desc_base_o       (desc_base),
+      .desc_count_o      (desc_count),
+      .quiesce_o         (quiesce),
+      .load_request_o    (load_request),
+      .calibrated_i      (calibrated),
+      .active_epoch_i    (active_epoch),
+      .active_degree_i   (params[active_epoch].degree),
+      .view_active_i     (view_active),
+      .in_flight_i       (in_flight),
+      .hold_header_i     (hold_header),
+      .load_busy_i       (load_busy | start_held),
+      .commit_pending_i  (commit_pending),
+      .load_error_code_i (load_error_code),
+      .load_error_index_i(load_error_index),
+      .ev_load_done_i    (load_done),
+      .ev_load_error_i   (load_error),
+      .ev_commit_i       (ev_commit),
+      .ev_truncated_i    (ev_truncated),
+      .ev_overlong_i     (ev_overlong),
+      .ev_orphan_i       (ev_orphan),
+      .ev_gap_i          (ev_gap),
+      .ev_flux_fault_i   (ev_flux_fault),
+      .counters_i        (counters),
+      .stat_view_i       (stat_view),
+      .stat_summary_i    (stat_summary),
+      .stat_flag_count_i (stat_flag_count),
+      .stat_min_i        (stat_min),
+      .stat_max_i        (stat_max),
+      .irq_o             (irq_o)
+  );
+
+endmodule
