@@ -1,0 +1,49 @@
+"""Bit-exact transaction-level reference model of the material-decomposition front end.
+
+The model is driven by what a testbench sees at the ports of pmd_top and predicts the
+output stream, the register file and the loader outcomes.  It never looks at cycle
+timing except where the specification makes a result depend on it (the idle timeout),
+and it takes the commit instant from the testbench, checking that it is legal.
+
+Usage::
+
+    from pmd_model import Config, Model, Memory
+
+    cfg = Config()                       # default build (BINS 4, MATERIALS 3, ...)
+    mem = Memory()                       # byte-addressed image of the AXI RAM
+    model = Model(cfg, mem.read, resp_error=mem.resp_error)
+
+    # registers: every access returns what the block must answer
+    assert model.apb_write(0x100, desc_base) is False       # False = no PSLVERR
+    model.apb_write(0x108, desc_count)
+    model.apb_write(0x10C, 1)            # START, the list is decoded from memory now
+    read = model.apb_read(0x110)         # RegRead(data, mask, pslverr)
+    assert (dut_value & read.mask) == (read.data & read.mask)
+
+    # loader: the testbench reports when it sees the epoch flip (COMMIT_DONE)
+    model.commit_observed()
+    model.load_end_observed()            # optional, needed for quiesced lists
+
+    # input stream, in acceptance order
+    model.stream_beat(tdata, tuser)      # one accepted s_axis beat
+    model.stream_idle(cycles)            # consecutive cycles with TVALID low
+    model.stream_stall()                 # a cycle with TVALID high and TREADY low
+
+    # output stream: expected beats in order, or let the model compare
+    beat = model.expected[0]             # OutBeat(tdata, tlast)
+    model.check_output(tdata, tlast)     # one m_axis handshake seen by the testbench
+    assert not model.errors
+
+    model.reset()                        # rst_ni pulse (memory image is kept)
+
+Predictions of registers whose value depends on timing (LOAD_STATUS busy bits,
+STATUS.IN_FLIGHT and STATUS.HOLD) are masked out of ``RegRead.mask``.  Counters that
+follow the output (PIXEL_COUNT, STAT_*) advance with ``check_output``, so they are
+exact once every output beat has been reported.  A loader list runs in the model at
+the instant it is captured, so LOAD_DONE, LOAD_ERROR and LOAD_STATUS.ERROR are
+predicted for the state after the list has ended: read them only after the block's
+list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).
+
+Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
+:mod:`pmd_model.loader`.
+"""
