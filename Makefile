@@ -1,0 +1,136 @@
+PYTHON ?= python3
+BUILD ?= build
+
+.DEFAULT_GOAL := all
+.PHONY: all lint test elab formal model synth logcheck clean
+
+all: lint test elab
+
+include tools/flow.mk
+
+# BUILDS
+# The default build uses the shipped file list, each swept build a list of its own.
+SWEPT_BUILDS := bins2 bins6
+BUILDS := default $(SWEPT_BUILDS)
+build_sources = $(if $(filter default,$(1)),-f rtl/pmd.f,-f rtl/build_$(1).f)
+
+# LINT
+LINT_WAIVERS := dv/lint/waivers.vlt
+SLANG_OPTIONS := $(shell sed -e 's/\#.*//' dv/lint/slang_waivers.txt 2>/dev/null)
+
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "  LINT  verilator $*"
+	@verilator --lint-only -Wall -Irtl $(LINT_WAIVERS) $(call build_sources,$*) --top-module pmd_top
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "  LINT  slang $*"
+	@slang --quiet --lint-only $(SLANG_OPTIONS) $(call build_sources,$*) --top pmd_top
+
+# SYNTHESIS LINT
+.PHONY: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call synth_lint_recipe,$(BUILD)/elab/$*.log,$(call build_sources,$*))
+
+# TESTS
+# A run is one simulation with its own results file. Every run goes into RUNS as KIND:NAME:FOLDER.
+RUNS :=
+RUN_TARGETS :=
+TEST_DIR := $(BUILD)/test
+DV_PYTHONPATH := $(CURDIR)/dv/top:$(CURDIR)/dv/model:$(CURDIR)/dv/cal
+
+# $(1) name, $(2) toplevel, $(3) sources, $(4) python module, $(5) python path, $(6) test filter,
+# $(7) seed, $(8) simulator options
+define cocotb_run
+RUNS += cocotb:$(1):$(TEST_DIR)/$(1)
+RUN_TARGETS += run-$(1)
+.PHONY: run-$(1)
+run-$(1): RUN_NAME := $(1)
+run-$(1): RUN_DIR := $(TEST_DIR)/$(1)
+run-$(1): RUN_TOP := $(2)
+run-$(1): RUN_SOURCES := $(3)
+run-$(1): RUN_MODULE := $(4)
+run-$(1): RUN_PYTHONPATH := $(5)
+run-$(1): RUN_FILTER := $(6)
+run-$(1): RUN_SEED := $(7)
+run-$(1): RUN_OPTIONS := $(8)
+run-$(1):
+	$$(sim_cocotb_recipe)
+endef
+
+# Unit test of a cocotb testbench in dv/unit/DIR: name, folder, toplevel, file list, python module,
+# simulator options (defines and parameters).
+cocotb_unit = $(call cocotb_run,$(1),$(3),-f $(4),$(5),$(CURDIR)/$(2):$(DV_PYTHONPATH),,1,$(6))
+
+# Unit test of a self-checking SystemVerilog testbench: name, toplevel, file list, seed, options.
+define sv_unit
+RUNS += sv:$(1):$(TEST_DIR)/$(1)
+RUN_TARGETS += run-$(1)
+.PHONY: run-$(1)
+run-$(1): RUN_NAME := $(1)
+run-$(1): RUN_DIR := $(TEST_DIR)/$(1)
+run-$(1): RUN_TOP := $(2)
+run-$(1): RUN_SOURCES := -f $(3)
+run-$(1): RUN_SEED := $(4)
+run-$(1): RUN_OPTIONS := $(5)
+run-$(1):
+	$$(sim_sv_recipe)
+endef
+
+# Top-level test: name, build, python module in dv/top, test function, simulator options.
+top_test = $(call cocotb_run,$(1),pmd_top,$(call build_sources,$(2)),$(3),$(DV_PYTHONPATH),\.$(4)$$$$,1,$(5))
+
+# UNIT TESTS
+# One line a unit test, for example:
+# $(eval $(call cocotb_unit,ingress,dv/unit/ingress,tb_ingress,dv/unit/ingress/files.f,test_ingress,))
+
+# TOP-LEVEL TESTS
+include dv/top/tests.mk
+
+# MODEL TESTS
+# pytest cases of the reference model and the calibration generator
+PYTEST_DIRS := $(wildcard dv/model dv/cal)
+RUNS += pytest:pytest:$(TEST_DIR)/pytest
+RUN_TARGETS += run-pytest
+.PHONY: run-pytest
+run-pytest:
+	@rm -rf $(TEST_DIR)/pytest && mkdir -p $(TEST_DIR)/pytest
+	@echo "  TEST  pytest $(PYTEST_DIRS)"
+	@PYTHONPATH=$(DV_PYTHONPATH) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  --junitxml=$(TEST_DIR)/pytest/results.xml $(PYTEST_DIRS) > $(TEST_DIR)/pytest/pytest.log 2>&1; \
+	  echo $$? > $(TEST_DIR)/pytest/exit_status
+
+test: $(RUN_TARGETS)
+	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/summary.txt $(RUNS)
+
+# FORMAL
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+.PHONY: $(addprefix formal-,$(FORMAL_JOBS))
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "  PROVE $*"
+	@sby -f -d $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/formal/$*.log; echo "proof failed: $*"; exit 1; }
+
+# PROTOCOL MODEL (outside CI)
+model:
+	@test -x model/run.sh || { echo "model/run.sh is missing"; exit 1; }
+	model/run.sh
+
+# EXHAUSTIVE LOG CHECK OF THE REFERENCE MODEL
+logcheck:
+	PYTHONPATH=$(DV_PYTHONPATH) $(PYTHON) -m pmd_model.logcheck
+
+# SYNTHESIS (outside CI)
+synth:
+	$(call synth_recipe,$(BUILD)/synth,-f rtl/pmd.f,syn/pmd_top.sdc,)
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth

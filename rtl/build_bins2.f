@@ -1,0 +1,2 @@
++define+PMD_BINS=2
+-f rtl/pmd.f

@@ -1,0 +1,2 @@
++define+PMD_BINS=6
+-f rtl/pmd.f
