@@ -1,0 +1,1168 @@
+Patiala-MD interface specification
+==================================
+
+Patiala-MD is the material-decomposition front end of a photon-counting CT
+detector module. It takes raw four-bin counter frames, one pixel a beat, and
+turns each pixel into MATERIALS signed line integrals (water, iodine and
+calcium at the default build) with a flag byte. Every view ends with a
+trailer beat. The block corrects each bin for count rate, takes the
+logarithm against per-pixel air references and the tube flux, replaces bad
+pixels from their row neighbours and evaluates one polynomial per material on
+eight Horner lanes. Calibration tables are fetched from system memory by the
+block's own AXI4 read master and switched in only between views. Software
+sees a 32-bit APB register file and one level interrupt.
+
+This document describes what is seen at the ports and registers. The
+reference model and the tests are written from it, and where the RTL and this
+document disagree, this document decides which one is fixed.
+
+Notation
+--------
+
+The following notation is used for the arithmetic.
+
+* rnd(v, s) = floor((v + 2^(s-1)) / 2^s) for s >= 1, on signed values (round
+  half up), and rnd(v, 0) = v.
+* satN(v) clamps v to the signed N-bit range, usatN(v) clamps to
+  [0, 2^N - 1].
+* G = max(MATERIALS, 3), TERMS(d) = C(BINS + d, d), SLOTS(d) = G * TERMS(d),
+  ROUNDS(d) = ceil(SLOTS(d) / LANES) and ROWS = ROUNDS(MAX_DEGREE).
+* PPV stands for the PIXELS_PER_VIEW value sampled at a view's header.
+* Qm.n is an unsigned fixed-point format with m integer and n fraction bits
+  unless it is called signed.
+
+Configuration
+-------------
+
+One configuration struct (``pmd_cfg_t`` in ``pmd_pkg``) carries every build
+parameter. The default build is set by the ``PMD_*`` defines.
+
+============  =======  ==============================================  ==============
+field         default  supported                                       define
+============  =======  ==============================================  ==============
+BINS          4        2 to 6                                          PMD_BINS
+MATERIALS     3        1 to 8                                          PMD_MATERIALS
+MAX_DEGREE    3        2 to 4                                          PMD_MAX_DEGREE
+LANES         8        4, 8 or 16                                      PMD_LANES
+PIXELS_MAX    4096     a power of two from 256 to 16,384               PMD_PIXELS_MAX
+GROUPS        64       a power of two from 2 to 256                    PMD_GROUPS
+============  =======  ==============================================  ==============
+
+MATERIALS is limited to eight by the OUT_SHIFT, STAT_MIN and STAT_MAX
+register windows. PIXELS_MAX must be a multiple of 64 because the bad-pixel
+map is stored 64 pixels a word, and we keep it a power of two.
+
+The top level also takes ADDR_W (AXI address width, default 32, up to 64) and
+ID_W (AXI ID width, default 4).
+
+Derived sizes at the default build:
+
+=====================================  =================================  =======
+size                                   rule                               default
+=====================================  =================================  =======
+terms per material at degree d         TERMS(d)                           35
+slots per pixel                        SLOTS(d)                           105
+lane rounds per pixel                  ROUNDS(d)                          14
+bank rows per group                    ROWS                               14
+coefficient image per group            ROUNDS(d) * LANES 32-bit words     112
+output TDATA width                     max(16 * MATERIALS + 8, 56)        56
+reorder depth and credits              2 * LANES                          16
+=====================================  =================================  =======
+
+Performance
+~~~~~~~~~~~
+
+With no output stall the block sustains one pixel every
+max(ROUNDS(d), BINS + 3) cycles, plus two cycles a view. At the default build
+and degree 3 this is 14 cycles a pixel at 425 MHz, measured between
+equivalent points of consecutive back-to-back views of 4,096 pixels (a single
+view with pipeline fill and drain measures slightly more).
+
+Ports of pmd_top
+----------------
+
+All ports are synchronous to ``clk_i``. Inputs are sampled on its rising edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - port
+     - dir
+     - width
+     - description
+   * - clk_i
+     - in
+     - 1
+     - single clock, 425 MHz
+   * - rst_ni
+     - in
+     - 1
+     - active-low reset, asserted asynchronously and released through a
+       two-flop synchronizer
+   * - s_axis_tdata
+     - in
+     - BINS * 16
+     - counter frame, bin b at [16b+15:16b]
+   * - s_axis_tuser
+     - in
+     - 1
+     - marks a header beat
+   * - s_axis_tvalid
+     - in
+     - 1
+     -
+   * - s_axis_tready
+     - out
+     - 1
+     - the input has no TLAST, TKEEP or TID
+   * - m_axis_tdata
+     - out
+     - max(16 * MATERIALS + 8, 56)
+     - pixel beat or trailer
+   * - m_axis_tlast
+     - out
+     - 1
+     - set on trailer beats only
+   * - m_axis_tvalid
+     - out
+     - 1
+     -
+   * - m_axis_tready
+     - in
+     - 1
+     -
+   * - m_axi_arid
+     - out
+     - ID_W
+     - always 0
+   * - m_axi_araddr
+     - out
+     - ADDR_W
+     - always 8-byte aligned
+   * - m_axi_arlen
+     - out
+     - 8
+     - 0 to 15
+   * - m_axi_arsize
+     - out
+     - 3
+     - always 3 (8 bytes)
+   * - m_axi_arburst
+     - out
+     - 2
+     - always 1 (INCR)
+   * - m_axi_arcache
+     - out
+     - 4
+     - always 4'b0011
+   * - m_axi_arprot
+     - out
+     - 3
+     - always 0
+   * - m_axi_arvalid
+     - out
+     - 1
+     -
+   * - m_axi_arready
+     - in
+     - 1
+     -
+   * - m_axi_rid
+     - in
+     - ID_W
+     - ignored
+   * - m_axi_rdata
+     - in
+     - 64
+     -
+   * - m_axi_rresp
+     - in
+     - 2
+     - anything but OKAY aborts the list
+   * - m_axi_rlast
+     - in
+     - 1
+     -
+   * - m_axi_rvalid
+     - in
+     - 1
+     -
+   * - m_axi_rready
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - s_apb_paddr
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - s_apb_psel, s_apb_penable, s_apb_pwrite
+     - in
+     - 1 each
+     - APB4
+   * - s_apb_pwdata
+     - in
+     - 32
+     -
+   * - s_apb_pstrb
+     - in
+     - 4
+     - byte enables of a write
+   * - s_apb_pprot
+     - in
+     - 3
+     - ignored
+   * - s_apb_prdata
+     - out
+     - 32
+     -
+   * - s_apb_pready
+     - out
+     - 1
+     - high out of reset (no wait states)
+   * - s_apb_pslverr
+     - out
+     - 1
+     - see Registers
+   * - irq_o
+     - out
+     - 1
+     - level, OR of (IRQ_STATUS & IRQ_ENABLE)
+
+The AXI read master keeps RREADY high because every table sink takes one beat
+a cycle.
+
+Reset
+-----
+
+There is one clock and one reset domain. ``rst_ni`` is asserted
+asynchronously and the internal reset is released on the second rising edge
+of ``clk_i`` after ``rst_ni`` rises.
+
+While ``rst_ni`` is low, and until the internal reset is released, no port
+accepts or offers a transfer: ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axi_arvalid``, ``m_axi_rready``, ``s_apb_pready`` and ``irq_o`` are low.
+An APB access that is started during this time waits for PREADY.
+
+A reset clears the following:
+
+* every register to its reset value, including CTRL.ENABLE, the staging
+  parameters, IRQ_STATUS and every counter and statistic,
+* every pixel in flight, every open view and the record FIFO,
+* the loader, its outstanding bursts and any held START request,
+* the commit state, both epoch records, the active epoch (back to 0) and
+  STATUS.CALIBRATED,
+* the valid bits and degree tags of every coefficient group,
+* the view sequence history, so the first header after reset never marks
+  SEQ_GAP.
+
+Memory contents (table copies and coefficient banks) are not cleared. They are
+never read before they are rewritten, because the first commit after reset
+must load every table and every group that its map references.
+
+In the first cycle after the internal reset is released an APB access
+completes normally and reads see reset values. ``s_axis_tready`` stays low
+until a calibration set has been committed and CTRL.ENABLE is set.
+
+The AXI read fabric must be reset together with the block, as AXI4 shares
+ARESETn between master and slave. No read beat from before a reset can then
+arrive after it.
+
+Input stream
+------------
+
+Beats
+~~~~~
+
+A beat with TUSER = 1 is a header. At BINS 4 and above the header is one beat
+with the view number in tdata[31:0] and the flux count in tdata[63:32]. Below
+BINS 4 the header takes two beats: the TUSER beat carries the view number in
+tdata[31:0] and the next beat, which must have TUSER = 0, carries the flux
+count in tdata[31:0]. Other bits of a header beat are ignored.
+
+A pixel beat has TUSER = 0 and carries the unsigned 16-bit count of bin b at
+[16b+15:16b].
+
+``s_axis_tready`` is high only when CTRL.ENABLE = 1, STATUS.CALIBRATED = 1 and
+the ingress can take the beat. Nothing is lost while it is low. A header beat
+is further held while the view before it is being padded, while the record
+FIFO has no room, and while STATUS.HOLD is set.
+
+Views
+~~~~~
+
+PIXELS_PER_VIEW and ROW_PIXELS are sampled when a header is accepted and hold
+for that view. VIEW_CLOSE_TIMEOUT is compared with its current register value.
+
+A view is open from the acceptance of its header until it is closed. It is
+closed by the acceptance of the next header, or after VIEW_CLOSE_TIMEOUT
+consecutive cycles in which ``s_axis_tvalid`` is low. The idle count restarts
+on every cycle with TVALID high, whether or not the beat is accepted, so a view
+that the block itself stalls (output backpressure, ENABLE clear) is never
+closed early.
+
+Every view yields exactly PPV pixel beats and then one trailer, in order.
+Pixel beats are handled as follows:
+
+* Pixel beats 0 to PPV - 1 of an open view are accepted pixels. The pixel
+  index is the arrival order within the view.
+* A pixel beat that arrives after PPV pixels, while the view is still open, is
+  a cut beat. It is accepted on the link and dropped, CUT_COUNT is
+  incremented, and the view is marked OVERLONG.
+* A pixel beat that arrives while no view is open is an orphan. It is accepted
+  and dropped, ORPHAN_COUNT is incremented and the ORPHAN interrupt event is
+  raised.
+
+A short view is padded. If a header beat is presented (TVALID and TUSER high,
+with CTRL.ENABLE and STATUS.CALIBRATED set) before PPV pixels have been
+accepted, the header is held with TREADY low while the ingress emits pad
+pixels, one a cycle as the pipeline takes them, up to PPV. The view is then
+marked TRUNCATED and closed, and the header is accepted. Padding starts even
+while STATUS.HOLD holds the header. A timeout close of a short view pads it
+in the same way and marks it TRUNCATED. A pad pixel has zero counts and the
+PADDED flag.
+
+The pixel column counts from 0 at each view and wraps at ROW_PIXELS. A pixel
+is at a row end when its column is ROW_PIXELS - 1 or when it is the last
+pixel of its view.
+
+Header rules:
+
+* A view number other than the previous one plus 1 (mod 2^32) marks SEQ_GAP,
+  increments GAP_COUNT and raises the SEQ_GAP event. The first header after
+  reset is exempt. The previous view number is that of the previous accepted
+  header, aborted two-beat headers included.
+* A flux count of 0 marks FLUX_FAULT and is used as 1.
+* Below BINS 4, if the beat after the TUSER beat also has TUSER = 1, the
+  pending header is ended. Its view is opened with FLUX_FAULT, padded in full
+  (every pixel a pad) and closed with TRUNCATED and FLUX_FAULT. The second
+  TUSER beat is then the first beat of the next header, and it is held while
+  the pads are emitted.
+* Below BINS 4, if the flux beat has not arrived after VIEW_CLOSE_TIMEOUT
+  consecutive cycles with TVALID low, the pending header is ended in the same
+  way.
+* VIEW_COUNT counts accepted headers, aborted two-beat headers included.
+
+The SEQ_GAP event is raised when the header is accepted. The FLUX_FAULT event
+is raised when the flux is known: with the header beat, with the flux beat
+below BINS 4, or when a two-beat header is ended.
+
+View active
+~~~~~~~~~~~
+
+A view is active from the cycle its header beat (the TUSER beat below BINS 4)
+is accepted until the cycle its last pixel or pad is handed to the count-rate
+stage. A view that has all its PPV pixels but has not yet been closed is open
+but no longer active. STATUS.VIEW_ACTIVE shows this state. A commit takes
+effect at once only while no view is active (see Calibration).
+
+View record
+~~~~~~~~~~~
+
+When a view closes, its record is pushed into a four-entry FIFO towards the
+output. The record holds the view number, the received count and the summary
+bits TRUNCATED, OVERLONG, SEQ_GAP, FLUX_FAULT and NEW_CALIBRATION. The received
+count is the number of pixel beats accepted in the view, cut beats included,
+saturated at 0xFFFF. A close, by header or by timeout, waits until the FIFO
+has room.
+
+TRUNCATED and OVERLONG events and TRUNC_COUNT are raised at the close.
+
+Output stream
+-------------
+
+Output beats are in input order. A view's trailer follows its last pixel beat
+and is sent only after the view is closed, so it waits for the next header or
+for the idle timeout. Backpressure on ``m_axis_tready`` may be held for any
+time, and nothing is lost or reordered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - beat
+     - TLAST
+     - TDATA
+   * - pixel
+     - 0
+     - material m at [16m+15:16m] (signed), flags at
+       [16*MATERIALS+7:16*MATERIALS], other bits 0
+   * - trailer
+     - 1
+     - view number [31:0], received count [47:32], summary [55:48], other
+       bits 0
+
+==========  ==============  ===========  =============================
+flag bit    pixel flag      summary bit  view summary
+==========  ==============  ===========  =============================
+0           STARVED         0            TRUNCATED
+1           SATURATED       1            OVERLONG
+2           REPLACED        2            SEQ_GAP
+3           UNREPLACEABLE   3            FLUX_FAULT
+4           RANGE           4            NEW_CALIBRATION
+5           PADDED          5            PIXEL_FLAGS
+6           CLIPPED         6, 7         zero
+7           zero
+==========  ==============  ===========  =============================
+
+NEW_CALIBRATION marks the first view whose header sampled a newly committed
+set. PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
+mask 0x5F (every flag but PADDED).
+
+A pad pixel beat has every material 0 and flags exactly 0x20. No stage sets
+another flag on a pad, and a pad is never replaced, never a replacement
+candidate and never clipped.
+
+Arithmetic
+----------
+
+Every step below is bit exact. A pixel uses the tables and parameters of the
+epoch that its view sampled at its header.
+
+Count-rate correction
+~~~~~~~~~~~~~~~~~~~~~
+
+The rate table has 32 segments, each with coefficients g0, g1 and g2 (signed
+24 bits, Q4.20, that is value / 2^20). For each pixel:
+
+#. total = the sum of the BINS raw counts (up to 19 bits).
+#. seg = total >> RATE_SHIFT. If seg > 31, then seg = 31 and
+   dx = 2^RATE_SHIFT - 1, else dx = total mod 2^RATE_SHIFT. The clamp keeps
+   the gain at the end of the table instead of wrapping into segment 31.
+#. dxf = dx << (16 - RATE_SHIFT), unsigned Q0.16.
+#. t1 = sat24(g1 + rnd(g2 * dxf, 16)).
+#. gain = sat24(g0 + rnd(t1 * dxf, 16)), Q4.20.
+#. For each bin, corrected = usat20(rnd(gain * count, 20)).
+
+Every product is signed 24 bits by an unsigned 16-bit value zero-extended to
+17 bits. A bin is starved when its raw count is below STARVE_MIN or its
+corrected count is 0. A bin is saturated when its raw count is at or above
+SAT_LEVEL. The pixel flags STARVED and SATURATED are the OR over its bins.
+
+Logarithm
+~~~~~~~~~
+
+L(n) is the natural log of an unsigned n, 1 <= n < 2^32, as unsigned Q5.20
+(25 bits):
+
+#. e = floor(log2 n), from a leading-zero count.
+#. m = n << (31 - e), 32 bits with bit 31 set.
+#. i = m[30:23] (8 bits) and r = m[22:7] (16 bits).
+#. L(n) = E[e] + T[i] + rnd(D[i] * r, 16).
+
+The constant tables are:
+
+* T[i] = round(ln(1 + i / 256) * 2^20) for i = 0 to 256, rounding half up on
+  the exact value, and D[i] = T[i+1] - T[i]. The hardware table holds
+  (T[i], D[i]) for i = 0 to 255. D ranges from 2,050 to 4,088.
+* E[e] = round(e * ln 2 * 2^20) for e = 0 to 31. The exponent term is a table
+  lookup, not a multiply.
+
+The tables are written by a committed Python generator into a SystemVerilog
+constant-table file.
+
+The Q4.12 value rnd(L(n), 8) is within 1 LSB of round(ln(n) * 4096) for every
+n from 1 to 2^20 - 1. The reference model is checked on all of them and the
+RTL on a fixed-seed sample of 20,000 plus edge values.
+
+Normalization and clamps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each view has a flux norm N = L(max(flux, 1)) - L(FLUX_REF), signed Q5.20. It
+is computed on the view's first pixel before its first bin and takes two log
+cycles. For each bin b:
+
+* v = (air_b << 8) - L(corrected_b) + N, signed with 20 fraction bits, where
+  air_b is the pixel's air reference in unsigned Q4.12 (ln I0).
+* x_b = usat16(rnd(v, 8)), the line integral in unsigned Q4.12.
+* A starved bin is forced to x_b = 0xFFFF. A bin with corrected count 0 is
+  always starved, so L(0) is never used.
+* A saturated bin keeps its computed value and only carries the flag.
+
+The flux norm is added. The measured count scales with the tube flux
+(I = I0 * (flux / FLUX_REF) * exp(-x)), so adding ln(flux / FLUX_REF)
+removes the drift.
+
+Bad-pixel replacement
+~~~~~~~~~~~~~~~~~~~~~
+
+A pixel p is bad when bit p of the BAD table of its epoch is set, p being its
+index in the view. Its candidates are:
+
+* left, the last earlier pixel of the same row and view that is good and not
+  PADDED, at any distance,
+* right, pixel p + 1, if p is not at a row end and p + 1 is good and not
+  PADDED.
+
+With both candidates each bin is replaced by (left + right + 1) >> 1, and with
+one candidate by that candidate's value. The pixel then gets REPLACED. With no
+candidate the pixel keeps its values and gets UNREPLACEABLE. Candidates always
+supply their own values as they left the log stage, never replaced ones. For
+two adjacent bad pixels p and p + 1, pixel p takes the left value alone and
+p + 1 takes the mean of the left value and pixel p + 2. A replaced pixel keeps
+its other flags. A row-end pixel is released without waiting for the next
+pixel, and the last pixel of a view never waits for the next view.
+
+Range check and group
+~~~~~~~~~~~~~~~~~~~~~
+
+A pixel with any x_b > X_MAX gets RANGE. A starved bin (0xFFFF) therefore
+sets RANGE whenever X_MAX is below 0xFFFF. The pixel's calibration group is
+MAP[p] of its epoch and its degree d is the epoch's degree.
+
+Polynomial
+~~~~~~~~~~
+
+Each material is a full polynomial of degree d in the normalized inputs
+u_b = x_b / 2^16, that is, x_b read as an unsigned Q0.16 fraction. Because
+every u_b is below 1, no rounding error grows on its way to the result, and the
+calibration fit produces coefficients for u.
+
+The polynomial is evaluated in nested Horner form over the monomial tree. A
+node is a sorted tuple (v1 <= ... <= vk) of bin indices with 0 <= k <= d,
+standing for the monomial u_v1 * ... * u_vk. The children of a node append an
+index j >= vk (any j >= 0 for the root), j < BINS, and exist only while
+k < d. A node's value is its coefficient plus the sum over its children of
+u_j times the child's value, and the root's value is the polynomial.
+
+The slot order is the post-order of this tree with children in increasing j,
+each node after its children. It gives the post-order index p = 0 to
+TERMS(d) - 1, and the root is last. Slot s = G * p + m holds the coefficient
+of material m for node p. Slots with m >= MATERIALS are idle: their
+coefficients are loaded and ignored.
+
+Each material m has a stack S[m][1..d] of signed 32-bit partial sums, zero at
+the start of each pixel, and S[m][d+1] reads as 0. A node at depth k >= 1
+whose last index is j, with coefficient c, is evaluated in three steps:
+
+#. a = sat24(S[m][k+1] + c). RANGE if the saturation changed the value.
+#. prod = a * x_j, signed 24 bits by x_j zero-extended to 17 bits.
+#. S[m][k] = sat32(S[m][k] + rnd(prod, 16)), RANGE if saturated, and
+   S[m][k+1] = 0.
+
+The root is evaluated without a multiply, since 1.0 does not fit the input
+format: result[m] = sat32(S[m][1] + c), RANGE if saturated, and S[m][1] = 0.
+
+Worked example at BINS 2, degree 2, material 0 (G = 3), with x0 = 0x3000
+(3.0) and x1 = 0xC800 (12.5):
+
+===  =======  ====  ===========  ==========  ==========  =================
+p    node     slot  c            a           rnd(prod)   stack after
+===  =======  ====  ===========  ==========  ==========  =================
+0    (0,0)    0     -120,000     -120,000    -22,500     S1 0, S2 -22,500
+1    (0,1)    3     250,000      250,000     195,313     S1 0, S2 172,813
+2    (0)      6     1,500,000    1,672,813   313,652     S1 313,652, S2 0
+3    (1,1)    9     40,000       40,000      31,250      S1 313,652, S2 31,250
+4    (1)      12    -800,000     -768,750    -600,586    S1 -286,934, S2 0
+5    ()       15    300,000      root        root        result 13,066
+===  =======  ====  ===========  ==========  ==========  =================
+
+The float64 value of the same polynomial is 13,066.406. With OUT_SHIFT 4 the
+output is rnd(13,066, 4) = 817 against 816.650 exactly.
+
+Output rounding
+~~~~~~~~~~~~~~~
+
+out[m] = sat16(rnd(result[m], OUT_SHIFT[m])) with OUT_SHIFT from 0 to 15.
+CLIPPED is set when sat16 changed the value. A pad pixel outputs 0 for every
+material.
+
+Error bound
+~~~~~~~~~~~
+
+When nothing saturates, every non-root node adds one rounding of at most half
+a result LSB, and that error is scaled by u < 1 on its way to the root. With
+s = OUT_SHIFT[m] and F the float64 value of sum over v of c_v * prod(u) on the
+same x:
+
+.. code-block:: text
+
+   abs(out[m] - F / 2^s) <= 0.5 + 0.5 * (TERMS(d) - 1) / 2^s
+
+No saturation happens when the sum of abs(c) over the material's TERMS(d)
+coefficients is at most 2^23 - TERMS(d) and F / 2^s lies inside the signed
+16-bit range. Within that input range the bound is under 2 LSB whenever
+2^s > (TERMS(d) - 1) / 3, which at the default build (TERMS 35) means
+OUT_SHIFT >= 4.
+
+Registers
+---------
+
+The register file is an APB4 slave with 32-bit words and no wait states.
+PSTRB selects the bytes of a write, and the merged word is range-checked.
+Bits outside the listed fields are ignored on write and read as 0. Write-only
+bits read as 0.
+
+PSLVERR is returned, with no effect, for an unmapped offset (read or write),
+for a write to a read-only register, and for a write whose merged field value
+is out of range. Offsets 0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped
+for m >= MATERIALS.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x504D4401
+     -
+   * - 0x004
+     - BUILD0
+     - RO
+     - build
+     - BINS [7:0], MATERIALS [15:8], MAX_DEGREE [23:16], LANES [31:24]
+   * - 0x008
+     - BUILD1
+     - RO
+     - build
+     - PIXELS_MAX [15:0], GROUPS [31:16]
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - ENABLE [0]
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - CALIBRATED [0], EPOCH [1] (active epoch), VIEW_ACTIVE [2],
+       IN_FLIGHT [3] (some pixel in flight), HOLD [4] (headers held for a
+       quiesced list)
+   * - 0x018
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - LOAD_DONE [0], LOAD_ERROR [1], COMMIT_DONE [2], TRUNCATED [3],
+       OVERLONG [4], ORPHAN [5], SEQ_GAP [6], FLUX_FAULT [7]
+   * - 0x01C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x020
+     - PIXELS_PER_VIEW
+     - RW
+     - PIXELS_MAX
+     - [15:0], 1 to PIXELS_MAX
+   * - 0x024
+     - ROW_PIXELS
+     - RW
+     - 64
+     - [15:0], 1 to PIXELS_MAX
+   * - 0x028
+     - VIEW_CLOSE_TIMEOUT
+     - RW
+     - 0x010000
+     - [23:0], 1 to 2^24 - 1 cycles
+
+Staging parameters
+~~~~~~~~~~~~~~~~~~
+
+The staging parameters are captured when a calibration list starts and take
+effect at its commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x040
+     - DEGREE
+     - RW
+     - 1
+     - [2:0], 1 to MAX_DEGREE
+   * - 0x044
+     - FLUX_REF
+     - RW
+     - 1
+     - [31:0], 1 or more
+   * - 0x048
+     - STARVE_MIN
+     - RW
+     - 1
+     - [15:0]
+   * - 0x04C
+     - SAT_LEVEL
+     - RW
+     - 0xFFFF
+     - [15:0]
+   * - 0x050
+     - RATE_SHIFT
+     - RW
+     - 12
+     - [4:0], 0 to 16
+   * - 0x054
+     - X_MAX
+     - RW
+     - 0xFFFF
+     - [15:0]
+   * - 0x060 + 4m
+     - OUT_SHIFT[m]
+     - RW
+     - 8
+     - [3:0], one word per material m < MATERIALS
+   * - 0x080
+     - ACTIVE_DEGREE
+     - RO
+     - 0
+     - [2:0], degree of the active epoch (0 before the first commit)
+
+Calibration loader
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x100
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - [31:0], descriptor list address, 32-byte aligned
+   * - 0x104
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - [31:0], bits at and above ADDR_W are ignored
+   * - 0x108
+     - DESC_COUNT
+     - RW
+     - 0
+     - [7:0], descriptors in the list
+   * - 0x10C
+     - LOAD_CTRL
+     - RW
+     - 0
+     - START [0] (writing 1 requests a list, reads 0), QUIESCE [1] (mode of
+       the next list, kept)
+   * - 0x110
+     - LOAD_STATUS
+     - RO
+     - 0
+     - BUSY [0] (a list requested, held or running), PENDING [1] (commit
+       pending), HOLDING [2] (same as STATUS.HOLD), ERROR [11:8] (code of the
+       last list, 0 when good), INDEX [23:16] (descriptor index of the error)
+
+ERROR and INDEX are cleared when a list is captured and set when it aborts.
+
+Counters and statistics
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Counters wrap at 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x200
+     - VIEW_COUNT
+     - RO
+     - 0
+     - accepted headers
+   * - 0x204
+     - ORPHAN_COUNT
+     - RO
+     - 0
+     - orphan beats
+   * - 0x208
+     - CUT_COUNT
+     - RO
+     - 0
+     - cut beats
+   * - 0x20C
+     - GAP_COUNT
+     - RO
+     - 0
+     - sequence gaps
+   * - 0x210
+     - TRUNC_COUNT
+     - RO
+     - 0
+     - truncated views
+   * - 0x214
+     - PIXEL_COUNT
+     - RO
+     - 0
+     - pixel beats sent on m_axis, pads included
+   * - 0x300
+     - STAT_VIEW
+     - RO
+     - 0
+     - view number of the last trailer
+   * - 0x304
+     - STAT_SUMMARY
+     - RO
+     - 0
+     - summary [7:0] and received count [31:16] of the last trailer
+   * - 0x310 + 4f
+     - STAT_FLAG_COUNT[f]
+     - RO
+     - 0
+     - f = 0 to 6, pixel beats of the last view with flag f
+   * - 0x340 + 4m
+     - STAT_MIN[m]
+     - RO
+     - 0
+     - minimum of material m over the last view's non-padded pixels,
+       sign-extended, 0x00007FFF when there is none
+   * - 0x360 + 4m
+     - STAT_MAX[m]
+     - RO
+     - 0
+     - maximum likewise, 0xFFFF8000 when there is none
+
+The per-view accumulators run over the pixel beats sent on ``m_axis``. On each
+trailer handshake they are copied to the STAT registers, together with the
+trailer's view number, summary and count, and restarted.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+An event sets its IRQ_STATUS bit. ``irq_o`` is the OR of IRQ_STATUS &
+IRQ_ENABLE.
+
+=============  ==================================================
+bit            event
+=============  ==================================================
+LOAD_DONE      a list ended without error
+LOAD_ERROR     a list was aborted
+COMMIT_DONE    the active epoch flipped
+TRUNCATED      a view closed short (padded)
+OVERLONG       a view closed with cut beats
+ORPHAN         an orphan beat was dropped (one event per beat)
+SEQ_GAP        a header with a view-number gap was accepted
+FLUX_FAULT     a view's flux was 0 or its two-beat header was ended
+=============  ==================================================
+
+Calibration
+-----------
+
+Calibration data lives in system memory as a list of descriptors, each naming
+one table image. Software writes the staging parameters, DESC_BASE and
+DESC_COUNT and sets LOAD_CTRL.START. The loader fetches the list, checks and
+writes every table into copies that no live pixel reads, and then commits the
+new set at a view boundary.
+
+Descriptor
+~~~~~~~~~~
+
+Descriptor i is 32 bytes at DESC_BASE + 32 * i, little-endian, and is fetched
+as one four-beat burst.
+
+=====  ========  ==============================================================
+word   bits      field
+=====  ========  ==============================================================
+0      [2:0]     type: 0 RATE, 1 AIR, 2 BAD, 3 MAP, 4 COEF
+0      [7:3]     reserved, zero
+0      [15:8]    first group (COEF only, ignored otherwise)
+0      [23:16]   group count (COEF only, ignored otherwise)
+0      [31:24]   reserved, zero
+1      [31:0]    image length in bytes
+2, 3   [63:0]    source address, 8-byte aligned (bits at and above ADDR_W
+                 ignored)
+4      [31:0]    expected CRC-32 of the image bytes (IEEE 802.3, as zlib
+                 computes it)
+5-7              ignored
+=====  ========  ==============================================================
+
+Memory images
+~~~~~~~~~~~~~
+
+Each image must have exactly the length given here. Every entry is aligned
+so that it never straddles a 64-bit beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 62
+
+   * - type
+     - length in bytes
+     - layout
+   * - RATE
+     - 512
+     - segment s at byte 16s as 32-bit words g0, g1, g2, 0, each
+       coefficient in bits [23:0] with its sign in bit 23
+   * - AIR
+     - PIXELS_MAX * 8 * ceil(BINS / 4)
+     - pixel p at byte p * 8 * ceil(BINS / 4), bin b in 64-bit word b / 4 of
+       the entry at bits [16(b mod 4)+15 : 16(b mod 4)], unsigned Q4.12,
+       unused bits ignored
+   * - BAD
+     - PIXELS_MAX / 8
+     - bit p mod 64 of 64-bit word p / 64 is set when pixel p is bad
+   * - MAP
+     - PIXELS_MAX
+     - byte p is the group of pixel p and must be below GROUPS
+   * - COEF
+     - count * ROUNDS(d) * LANES * 4, d the captured degree
+     - slot k of group first + i at 32-bit word i * ROUNDS(d) * LANES + k,
+       coefficient in bits [23:0]. Slots k >= SLOTS(d) are padding (zero
+       in generated images).
+
+Padding every group to ROUNDS(d) * LANES slots makes each group start at bank
+0 and puts the two coefficients of a beat into two different banks. Per-pixel
+tables always cover PIXELS_MAX pixels whatever PIXELS_PER_VIEW is.
+
+AXI reads
+~~~~~~~~~
+
+The loader issues INCR bursts of up to 16 beats of 8 bytes that never cross a
+4 KB boundary, keeps up to four bursts outstanding, always on ARID 0, and
+holds RREADY high. How an image is split into bursts is not specified.
+
+Checks and error codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each descriptor is checked in the order of the table below, and the first
+failing check aborts the list. TYPE, ALIGN, GROUP, LENGTH and LIVE are checked
+before any data of the descriptor is read. The end-of-list checks run after
+the last descriptor, with INDEX = DESC_COUNT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 80
+
+   * - code
+     - name
+     - cause
+   * - 0
+     - OK
+     - the last list ended without error
+   * - 3
+     - TYPE
+     - type above 4, or a reserved bit of word 0 set
+   * - 4
+     - ALIGN
+     - source address not 8-byte aligned, or DESC_BASE not 32-byte aligned
+       (reported with index 0, and only when DESC_COUNT > 0)
+   * - 6
+     - GROUP
+     - COEF with group count 0 or first + count > GROUPS
+   * - 5
+     - LENGTH
+     - image length other than the one given for the type, build and
+       captured degree
+   * - 7
+     - LIVE
+     - COEF naming a group that the active epoch's map references (not
+       checked in the write pass of a quiesced list)
+   * - 1
+     - AXI
+     - RRESP other than OKAY on any beat, descriptor beats included
+   * - 10
+     - MAP_ENTRY
+     - a MAP byte at or above GROUPS
+   * - 2
+     - CRC
+     - CRC-32 of the image differs from word 4, checked at its end
+   * - 9
+     - INCOMPLETE
+     - end of list: STATUS.CALIBRATED is clear and the list did not load
+       every one of RATE, AIR, BAD and MAP
+   * - 8
+     - INVALID
+     - end of list: the map that the new set will use references a group
+       that is not valid at the captured degree
+   * - 11
+     - LOST
+     - the write pass of a quiesced list failed a check that its verify pass
+       had passed
+
+On any error the loader stops issuing, drains every outstanding beat,
+records the code and index, raises LOAD_ERROR and does not commit. Tables
+already written by the aborted list sit in copies that are not selected and
+are harmless.
+
+Each coefficient group has a valid bit and a degree tag. A COEF descriptor
+clears the valid bits of all its groups when it starts writing and sets them,
+tagged with the captured degree, when its CRC matches. Loading a MAP builds
+the mask of groups that it references. When a list loads several MAP
+descriptors, the last one decides the mask.
+
+Epochs and commit
+~~~~~~~~~~~~~~~~~
+
+The RATE, AIR, BAD and MAP tables each have two copies, and the coefficient
+banks hold every group once. An epoch bit names the calibration set in use.
+For each of the two epochs the block keeps a record with:
+
+* the copy select of each of RATE, AIR, BAD and MAP,
+* the mask of groups that its map references,
+* the committed parameters (DEGREE, FLUX_REF, STARVE_MIN, SAT_LEVEL,
+  RATE_SHIFT, X_MAX and OUT_SHIFT of every material).
+
+A view samples the active epoch when its header is accepted, and every pixel
+of the view, pads included, carries that epoch and reads every table with its
+epoch's selects and parameters. Pads read tables like real pixels and their
+results are discarded. A pixel is in flight from its handoff by the ingress to
+the handshake of its output beat. Each epoch has an in-flight counter.
+
+A list runs as follows:
+
+#. Software writes the staging parameters, DESC_BASE, DESC_COUNT and
+   LOAD_CTRL (START, optionally with QUIESCE).
+#. The request is held, with LOAD_STATUS.BUSY set, until no list runs, no
+   commit is pending and no pixel of the non-active epoch is in flight. The
+   loader then captures DESC_BASE, DESC_COUNT, QUIESCE and the staging
+   parameters. A START written while one is held is merged with it.
+#. Each table is written into the copy that the active epoch does not select,
+   and coefficients into their groups.
+#. The end-of-list checks run, and the commit becomes pending
+   (LOAD_STATUS.PENDING) and LOAD_DONE is raised.
+#. The commit takes effect when the next header is accepted, or at once if no
+   view is active. The new epoch's record is derived from the active record:
+   the selects of the tables that the list loaded are flipped and the others
+   kept, the group mask is replaced when the list loaded a MAP and kept
+   otherwise, and the parameters are the captured ones. The epoch bit then
+   flips, COMMIT_DONE is raised and STATUS.CALIBRATED is set. A header
+   accepted in the commit cycle samples the new epoch, and the first view to
+   sample it carries NEW_CALIBRATION.
+
+The record is never derived from the new epoch's own older record, which is
+two commits old and may select copies that were never written or name groups
+that have since been rewritten.
+
+An empty list (DESC_COUNT 0) commits the captured parameters alone.
+
+The first commit after reset, and every commit while STATUS.CALIBRATED is
+clear, must load all of RATE, AIR, BAD and MAP (otherwise INCOMPLETE). Its map
+must reference only groups that are valid at the captured degree, so every
+group it uses must have been loaded since reset.
+
+The commit protocol gives the following guarantees:
+
+* Every pixel of a view uses the calibration set committed before the view's
+  header, and a reload commits only at a view boundary and loses no pixel.
+* The loader never writes a table copy or a coefficient group that a pixel in
+  flight, or a future pixel of a live epoch, reads. Table reads and loader
+  writes therefore always go to different copies, and a coefficient bank is
+  never read and written at one group.
+
+Quiesced list
+~~~~~~~~~~~~~
+
+The banks hold exactly GROUPS groups, so a map may reference all of them and
+a normal list could then never reload coefficients. A list started with
+LOAD_CTRL.QUIESCE = 1 reloads groups that the active map uses:
+
+#. Verify pass. The loader runs the whole list without writing, with every
+   check but LIVE and every CRC. INVALID counts the groups that this pass has
+   verified as valid at the captured degree. An error aborts the list with no
+   effect.
+#. Hold. STATUS.HOLD is set and no new header is accepted (TREADY low for
+   header beats). A header that is presented still pads a short view. Pixel,
+   cut and orphan beats are still accepted.
+#. Once no view is active and no pixel is in flight, the write pass runs the
+   list again with writes and with LIVE skipped.
+#. The commit takes effect at once, LOAD_DONE and COMMIT_DONE are raised and
+   the hold is released.
+
+An error in the write pass means that memory changed between the passes. It
+reports LOST, clears STATUS.CALIBRATED (input blocked until a full list
+commits) and releases the hold. A quiesced list waits in its hold for as long
+as a short view stays active, for instance while CTRL.ENABLE is clear.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - requests that meet
+     - outcome
+   * - A commit becomes pending in the cycle the last pixel of a view is
+       accepted.
+     - The view keeps the epoch it sampled at its header, and the commit
+       applies from the next view. It takes effect once the last pixel has
+       been handed on (no view active) or at the next header, whichever comes
+       first.
+   * - A commit is pending and a header is accepted in the same cycle.
+     - The commit takes effect and the header samples the new epoch.
+   * - A header arrives during padding (of a short view closed by an earlier
+       header, by timeout or by an ended two-beat header).
+     - The header is held until the pads are emitted and the view is closed,
+       then accepted. It never shifts the padded view.
+   * - A header arrives while the record FIFO is full.
+     - The header is held until a trailer frees an entry.
+   * - APB writes to staging parameters, DESC_BASE, DESC_COUNT or QUIESCE
+       during a list.
+     - Writes made before the START write are used. Writes after the list's
+       first descriptor read is issued (or, for an empty list, after
+       LOAD_DONE) affect only the next list. For writes in between, the order
+       is free.
+   * - START while a list runs, while a START is held, or with a commit
+       pending.
+     - Held (LOAD_STATUS.BUSY) until the list has ended, the commit has
+       taken effect and the previous epoch has drained. Repeated STARTs merge
+       into one request.
+   * - A COEF descriptor names a group that the active map references.
+     - LIVE error, the list aborts before the group is written and nothing is
+       committed. Use a quiesced list to reload such groups.
+   * - Output backpressure during a commit.
+     - The commit is unaffected. Backpressure only delays the drain of the
+       old epoch, and so the capture of the next list.
+   * - An IRQ event in the cycle its bit is cleared by a W1C write.
+     - The bit stays set.
+   * - A table read by a pixel and a loader write to the same table.
+     - They go to different copies by construction. The loader writes only
+       the copy that the active epoch does not select, and it starts only
+       after the other epoch has drained.
+   * - A coefficient read and a loader write to the same bank.
+     - They go to different groups. A normal list refuses live groups, and a
+       quiesced list writes only while no pixel is in flight.
+   * - A header while STATUS.HOLD is set.
+     - Held until the quiesced commit, then accepted under the new epoch. A
+       short view is still padded.
+   * - CTRL.ENABLE cleared in the middle of a view.
+     - Input stops with nothing lost, and the view is not closed by the
+       timeout while TVALID stays high.
+   * - An APB access in the first cycle after reset.
+     - Completes normally with reset values.
+
+Design notes
+------------
+
+The following points depart from the block's first architecture. We keep
+them for these reasons:
+
+* The flux norm is added, x = ln(I0) - ln(I) + ln(flux / FLUX_REF). The
+  measured count scales with the tube flux, so subtracting the norm would
+  double the drift instead of removing it.
+* The idle timeout counts only cycles with ``s_axis_tvalid`` low. Counting
+  cycles without a transfer would close a view that the block itself stalls
+  (output backpressure, ENABLE clear) and turn its remaining pixels into
+  orphans.
+* A view counts as active for commits from its header beat until its last
+  pixel or pad has been emitted, not only while it is open. Otherwise an
+  immediate commit after a timeout close could overtake the view's pad pixels,
+  or fall between the two beats of a header, and the next list would write
+  table copies that those pixels still read.
+* A quiesced list mode reloads groups that the active map references. The
+  banks hold exactly GROUPS groups, so a map that uses every group would
+  otherwise lock its coefficients until reset.
+* RREADY is low in reset, and the AXI read fabric is reset with the block, so
+  no read beat from before a reset is taken as data of a later list.
