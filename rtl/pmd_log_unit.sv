@@ -1,0 +1,210 @@
+// Natural log of a 32-bit count as unsigned Q5.20, one input a cycle.
+module pmd_log_unit
+  import pmd_pkg::*;
+#(
+    // The log widths are fixed, so no size here depends on the build.
+    // verilator lint_off UNUSEDPARAM
+    parameter pmd_cfg_t CFG   = PMD_CFG_DEFAULT,
+    // verilator lint_on UNUSEDPARAM
+    parameter type      tag_t = logic
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic advance_i,  // every stage moves when high
+
+    input logic              in_valid_i,
+    input logic [FLUX_W-1:0] in_value_i,
+    input tag_t              in_tag_i,
+
+    // entry that reaches the output on the next advance
+    output logic next_valid_o,
+    output tag_t next_tag_o,
+
+    output logic             out_valid_o,
+    output logic [LOG_W-1:0] out_value_o,
+    output tag_t             out_tag_o
+);
+
+  // SIZES
+  localparam int unsigned EXPONENT_W = $clog2(FLUX_W);
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned FRACTION_W = 16;
+  localparam int unsigned BASE_W = LOG_FRAC_W;
+  localparam int unsigned SLOPE_W = 12;
+  localparam int unsigned FACTOR_W = COEF_W;
+  localparam int unsigned MULTIPLICAND_W = FRACTION_W + 1;
+  localparam int unsigned PRODUCT_W = FACTOR_W + MULTIPLICAND_W;
+  localparam int unsigned PRODUCT_KEEP_W = SLOPE_W + FRACTION_W;
+  localparam int unsigned ROUND_SHIFT = 16;
+
+  // STAGE 1: LEADING ONE AND NORMALIZING SHIFT
+  logic [EXPONENT_W-1:0] leading_one;
+  // The leading one and the bits below the fraction are dropped.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    FLUX_W-1:0] normalized;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    leading_one = '0;
+    for (int unsigned b = 0; b < FLUX_W; b++) begin
+      if (in_value_i[b]) begin
+        leading_one = EXPONENT_W'(b);
+      end
+    end
+  end
+
+  // A zero input takes e = 0 and m = 0, which gives L = 0 like an input of one.
+  assign normalized = in_value_i << (~leading_one);
+
+  logic                  shift_valid_q;
+  logic [EXPONENT_W-1:0] shift_exponent_q;
+  logic [   INDEX_W-1:0] shift_index_q;
+  logic [FRACTION_W-1:0] shift_fraction_q;
+  tag_t                  shift_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      shift_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      shift_exponent_q <= leading_one;
+      shift_index_q    <= normalized[FLUX_W-2-:INDEX_W];
+      shift_fraction_q <= normalized[FLUX_W-2-INDEX_W-:FRACTION_W];
+      shift_tag_q      <= in_tag_i;
+    end
+  end
+
+  // STAGE 2: TABLE LOOKUP
+  logic [ BASE_W-1:0] table_base;
+  logic [SLOPE_W-1:0] table_slope;
+  logic [  LOG_W-1:0] table_exponent_term;
+
+  pmd_log_table u_table (
+      .mantissa_i     (shift_index_q),
+      .exponent_i     (shift_exponent_q),
+      .base_o         (table_base),
+      .slope_o        (table_slope),
+      .exponent_term_o(table_exponent_term)
+  );
+
+  logic                  lookup_valid_q;
+  logic [    BASE_W-1:0] lookup_base_q;
+  logic [   SLOPE_W-1:0] lookup_slope_q;
+  logic [     LOG_W-1:0] lookup_exponent_term_q;
+  logic [FRACTION_W-1:0] lookup_fraction_q;
+  tag_t                  lookup_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      lookup_valid_q <= shift_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      lookup_base_q          <= table_base;
+      lookup_slope_q         <= table_slope;
+      lookup_exponent_term_q <= table_exponent_term;
+      lookup_fraction_q      <= shift_fraction_q;
+      lookup_tag_q           <= shift_tag_q;
+    end
+  end
+
+  // STAGE 3: INTERPOLATION PRODUCT
+  logic signed [      FACTOR_W-1:0] factor;
+  logic signed [MULTIPLICAND_W-1:0] multiplicand;
+  logic signed [     PRODUCT_W-1:0] product;
+
+  assign factor       = FACTOR_W'(lookup_slope_q);
+  assign multiplicand = {1'b0, lookup_fraction_q};
+  assign product      = factor * multiplicand;
+
+  logic                      multiply_valid_q;
+  logic [PRODUCT_KEEP_W-1:0] multiply_product_q;
+  logic [         LOG_W-1:0] multiply_sum_q;
+  tag_t                      multiply_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      multiply_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      multiply_valid_q <= lookup_valid_q;
+    end
+  end
+
+  // The slope is below 2^12, so the product never reaches bit 28.
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      multiply_product_q <= product[PRODUCT_KEEP_W-1:0];
+      multiply_sum_q     <= lookup_exponent_term_q + LOG_W'(lookup_base_q);
+      multiply_tag_q     <= lookup_tag_q;
+    end
+  end
+
+  // STAGE 4: ROUNDED SUM
+  // Only the bits above the rounding position are added.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PRODUCT_KEEP_W-1:0] product_rounded;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign product_rounded = multiply_product_q + PRODUCT_KEEP_W'(1 << (ROUND_SHIFT - 1));
+
+  logic             out_valid_q;
+  logic [LOG_W-1:0] out_value_q;
+  tag_t             out_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      out_valid_q <= multiply_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      out_value_q <= multiply_sum_q + LOG_W'(product_rounded[PRODUCT_KEEP_W-1:ROUND_SHIFT]);
+      out_tag_q   <= multiply_tag_q;
+    end
+  end
+
+  assign next_valid_o = multiply_valid_q;
+  assign next_tag_o   = multiply_tag_q;
+  assign out_valid_o  = out_valid_q;
+  assign out_value_o  = out_value_q;
+  assign out_tag_o    = out_tag_q;
+
+  // ASSERTIONS
+  // verilator lint_off UNUSEDSIGNAL
+  logic product_high_bits;
+  // verilator lint_on UNUSEDSIGNAL
+  assign product_high_bits = |product[PRODUCT_W-1:PRODUCT_KEEP_W];
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> !product_high_bits)
+  else $error("log interpolation product overflows its kept width");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(out_valid_o))
+  else $error("log output valid changed while held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i && out_valid_o |=> $stable(
+      out_value_o
+  ) && $stable(
+      out_tag_o
+  ))
+  else $error("log output changed while held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o))
+  else $error("log output valid unknown");
+
+endmodule
