@@ -1,0 +1,230 @@
+// Calibration epochs, load admission and commit at view boundaries.
+module pmd_view_seq
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni for their disable condition only.
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // load request and staging
+    input  logic                                             load_request_i,
+    input  pmd_params_t                                      staged_params_i,
+    input  logic        [CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
+    output logic                                             load_start_o,
+
+    // loader
+    input logic                         load_busy_i,
+    input logic                         load_done_i,
+    input logic                         load_error_i,
+    input logic                         load_lost_i,
+    input pmd_select_t                  load_tables_i,
+    input logic                         load_map_mask_valid_i,
+    input logic        [CFG.GROUPS-1:0] load_map_mask_i,
+
+    // quiesced list
+    input  logic hold_request_i,
+    output logic hold_granted_o,
+
+    // ingress
+    input  logic header_accept_i,
+    input  logic view_active_i,
+    output logic header_epoch_o,
+    output logic header_new_calibration_o,
+    output logic hold_header_o,
+
+    // pixels in flight
+    input logic pixel_in_i,
+    input logic pixel_in_epoch_i,
+    input logic pixel_out_i,
+    input logic pixel_out_epoch_i,
+
+    // epoch records
+    output pmd_params_t [1:0]                                     params_o,
+    output pmd_select_t [1:0]                                     select_o,
+    output logic        [1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_o,
+    output logic        [1:0][   CFG.GROUPS-1:0]                  group_mask_o,
+    output logic                                                  active_epoch_o,
+
+    // status
+    output logic calibrated_o,
+    output logic commit_pending_o,
+    output logic start_held_o,
+    output logic in_flight_o,
+    output logic ev_commit_o
+);
+
+  // SIZES
+  localparam int unsigned MATERIALS = CFG.MATERIALS;
+  localparam int unsigned GROUPS = CFG.GROUPS;
+  localparam int unsigned FLIGHT_W = pixel_width(CFG) + 1;  // far above the pipeline depth
+
+  // EPOCH RECORDS
+  pmd_params_t [1:0]                                 params_q;
+  pmd_select_t [1:0]                                 select_q;
+  logic        [1:0][MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_q;
+  logic        [1:0][   GROUPS-1:0]                  mask_q;
+
+  // CONTROL STATE
+  logic                                              epoch_q;
+  logic                                              calibrated_q;
+  logic                                              pending_q;
+  logic                                              held_q;
+  logic                                              new_calibration_q;
+  logic                                              hold_seen_q;
+  logic                                              granted_q;
+  logic                                              commit_q;
+  logic        [1:0][ FLIGHT_W-1:0]                  in_flight_q;
+
+  logic                                              shadow;
+  logic                                              start;
+  logic                                              commit;
+  logic                                              shadow_drained;
+
+  assign shadow = !epoch_q;
+  assign shadow_drained = in_flight_q[shadow] == '0;
+  assign start = held_q && !load_busy_i && !load_done_i && !pending_q && shadow_drained;
+  assign commit = pending_q && (header_accept_i || !view_active_i);
+
+  // LOAD ADMISSION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= load_request_i || (held_q && !start);
+    end
+  end
+
+  // COMMIT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q           <= 1'b0;
+      calibrated_q      <= 1'b0;
+      pending_q         <= 1'b0;
+      new_calibration_q <= 1'b0;
+      commit_q          <= 1'b0;
+    end else begin
+      commit_q <= commit;
+      if (load_done_i) begin
+        pending_q <= 1'b1;
+      end else if (commit) begin
+        pending_q <= 1'b0;
+      end
+
+      if (commit) begin
+        epoch_q           <= shadow;
+        calibrated_q      <= 1'b1;
+        new_calibration_q <= !header_accept_i;
+      end else if (header_accept_i) begin
+        new_calibration_q <= 1'b0;
+      end
+
+      if (load_lost_i) begin
+        calibrated_q <= 1'b0;
+      end
+    end
+  end
+
+  // The shadow record takes the staged values at the start of a list, because no
+  // pixel of the shadow epoch is in flight then and none can enter before the commit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      params_q    <= '0;
+      select_q    <= '0;
+      out_shift_q <= '0;
+      mask_q      <= '0;
+    end else begin
+      if (start) begin
+        params_q[shadow]    <= staged_params_i;
+        out_shift_q[shadow] <= staged_out_shift_i;
+      end
+      if (commit) begin
+        select_q[shadow] <= select_q[epoch_q] ^ load_tables_i;
+        mask_q[shadow]   <= load_map_mask_valid_i ? load_map_mask_i : mask_q[epoch_q];
+      end
+    end
+  end
+
+  // PIXELS IN FLIGHT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if ((pixel_in_i && pixel_in_epoch_i == e[0]) && !(pixel_out_i && pixel_out_epoch_i == e[0])) begin
+          in_flight_q[e] <= in_flight_q[e] + 1'b1;
+        end else if (!(pixel_in_i && pixel_in_epoch_i == e[0]) &&
+                     (pixel_out_i && pixel_out_epoch_i == e[0])) begin
+          in_flight_q[e] <= in_flight_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // QUIESCED HOLD
+  // The grant waits one cycle after the hold rises so that a header accepted in
+  // that cycle is seen as an active view.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_seen_q <= 1'b0;
+      granted_q   <= 1'b0;
+    end else begin
+      hold_seen_q <= hold_request_i;
+      granted_q   <= hold_request_i && hold_seen_q && !view_active_i && !pending_q &&
+          (in_flight_q == '0) && !pixel_in_i;
+    end
+  end
+
+  // OUTPUTS
+  assign load_start_o             = start;
+  assign hold_granted_o           = granted_q;
+  assign header_epoch_o           = epoch_q ^ pending_q;
+  assign header_new_calibration_o = new_calibration_q || pending_q;
+  assign hold_header_o            = hold_request_i;
+  assign params_o                 = params_q;
+  assign select_o                 = select_q;
+  assign out_shift_o              = out_shift_q;
+  assign group_mask_o             = mask_q;
+  assign active_epoch_o           = epoch_q;
+  assign calibrated_o             = calibrated_q;
+  assign commit_pending_o         = pending_q;
+  assign start_held_o             = held_q;
+  assign in_flight_o              = in_flight_q != '0;
+  assign ev_commit_o              = commit_q;
+
+  // ASSERTIONS
+  a_start_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_start_o |-> !load_busy_i && !pending_q && in_flight_q[shadow] == '0);
+
+  a_commit_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> !load_busy_i && (header_accept_i || !view_active_i));
+
+  a_done_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_done_i |-> !pending_q);
+
+  a_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_done_i && load_error_i));
+
+  a_in_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_in_i |-> in_flight_q[pixel_in_epoch_i] != '1);
+
+  a_out_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_out_i && !(pixel_in_i && pixel_in_epoch_i == pixel_out_epoch_i) |->
+      in_flight_q[pixel_out_epoch_i] != '0);
+
+  a_shadow_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_busy_i && !pending_q |-> !(pixel_in_i && pixel_in_epoch_i == shadow));
+
+  a_grant_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_granted_o |-> !view_active_i && !pending_q);
+
+endmodule
