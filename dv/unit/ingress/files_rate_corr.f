@@ -1,0 +1,3 @@
+rtl/pmd_pkg.sv
+rtl/pmd_rate_corr.sv
+dv/unit/ingress/tb_rate_corr.sv

@@ -1,0 +1,430 @@
+// Input stream parser and view checker: headers, pixel tags, pad, cut, orphans and view records.
+module pmd_ingress
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG           = PMD_CFG_DEFAULT,
+    parameter type      raw_pixel_t   = logic,
+    parameter type      view_record_t = logic
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni for their disable condition only.
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // counter frames
+    input  logic [CFG.BINS*COUNT_W-1:0] s_axis_tdata_i,
+    input  logic                        s_axis_tuser_i,
+    input  logic                        s_axis_tvalid_i,
+    output logic                        s_axis_tready_o,
+
+    // view control
+    input  logic                      admit_i,
+    input  logic [pixel_width(CFG):0] pixels_per_view_i,
+    input  logic [pixel_width(CFG):0] row_pixels_i,
+    input  logic [     TIMEOUT_W-1:0] close_timeout_i,
+    input  logic                      header_epoch_i,
+    input  logic                      header_new_calibration_i,
+    input  logic                      hold_header_i,
+    output logic                      header_accept_o,
+    output logic                      view_active_o,
+
+    // pixels to the rate corrector
+    output logic       pix_valid_o,
+    input  logic       pix_ready_i,
+    output raw_pixel_t pix_data_o,
+
+    // view records to the packer
+    output logic         rec_valid_o,
+    input  logic         rec_ready_i,
+    output view_record_t rec_data_o,
+
+    // events
+    output logic ev_view_o,
+    output logic ev_orphan_o,
+    output logic ev_cut_o,
+    output logic ev_gap_o,
+    output logic ev_truncated_o,
+    output logic ev_overlong_o,
+    output logic ev_flux_fault_o
+);
+
+  localparam int unsigned PIX_W = pixel_width(CFG);
+  localparam int unsigned SEQ_W = seq_width(CFG);
+  localparam int unsigned RECEIVED_W = 16;
+  localparam int unsigned HEADER_W = 64;
+  localparam bit TWO_BEAT_HEADER = (CFG.BINS < 4);
+  localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'(2 * CFG.LANES - 1);
+
+  // BEAT DECODE
+  logic [HEADER_W-1:0] header_word;
+  logic [  VIEW_W-1:0] beat_view;
+  logic [  FLUX_W-1:0] beat_flux;
+
+  // the flux sits above the view number at BINS 4 and up, and in the next beat below
+  assign header_word = HEADER_W'(s_axis_tdata_i);
+  assign beat_view   = header_word[VIEW_W-1:0];
+  assign beat_flux   = TWO_BEAT_HEADER ? header_word[FLUX_W-1:0] : header_word[VIEW_W+:FLUX_W];
+
+  // VIEW STATE
+  logic                        view_open_q;  // header accepted, record not yet pushed
+  logic                        flux_wait_q;  // two-beat header waiting for its flux beat
+  logic                        closing_q;  // pads to the count, then the record
+  logic                        view_active_q;
+  logic                        seen_header_q;
+  logic       [    VIEW_W-1:0] view_q;
+  logic       [    FLUX_W-1:0] flux_q;
+  logic                        epoch_q;
+  logic       [       PIX_W:0] remaining_q;  // pixels still owed to the view
+  logic       [     PIX_W-1:0] index_q;
+  logic       [     PIX_W-1:0] column_q;  // pixels left in the row after this one
+  logic       [     PIX_W-1:0] row_last_q;
+  logic       [RECEIVED_W-1:0] received_q;
+  logic                        truncated_q;
+  logic                        overlong_q;
+  logic                        gap_q;
+  logic                        flux_fault_q;
+  logic                        new_calibration_q;
+  logic       [     SEQ_W-1:0] seq_q;
+  logic       [ TIMEOUT_W-1:0] idle_count_q;
+
+  // OUTPUT REGISTER
+  logic                        pix_valid_q;
+  raw_pixel_t                  pix_data_q;
+  raw_pixel_t                  pix_data_d;
+  logic                        out_free;
+  logic                        last_pending;
+
+  assign out_free = !pix_valid_q || pix_ready_i;
+  // a header waits while the previous view's last pixel sits stalled in the output register
+  assign last_pending = pix_valid_q && pix_data_q.tag.view_last && !pix_ready_i;
+
+  // RECORD FIFO
+  logic                         rec_push;
+  logic                         rec_room;
+  view_record_t                 rec_d;
+
+  // CLASSIFY
+  logic                         view_full;
+  logic                         header_beat;
+  logic                         pixel_beat;
+  logic                         header_wants;
+  logic                         header_accept;
+  logic                         flux_take;
+  logic                         flux_abort;
+  logic                         pad_start;
+  logic                         idle_fire;
+  logic                         close_fire;
+  logic                         pixel_admit;
+  logic                         cut_take;
+  logic                         orphan_take;
+  logic                         pad_emit;
+  logic                         emit;
+  logic                         gap;
+  logic                         flux_zero;
+  logic         [TIMEOUT_W-1:0] idle_next;
+
+  assign view_full = (remaining_q == '0);
+  assign header_beat = s_axis_tvalid_i && s_axis_tuser_i && admit_i;
+  assign pixel_beat = s_axis_tvalid_i && !s_axis_tuser_i && admit_i;
+
+  assign header_wants = header_beat && !hold_header_i && !flux_wait_q && !last_pending;
+  assign close_fire = view_open_q && !flux_wait_q && view_full && rec_room &&
+      (closing_q || header_wants);
+  assign header_accept = header_wants && (!view_open_q || close_fire);
+
+  assign flux_take = TWO_BEAT_HEADER && flux_wait_q && pixel_beat;
+  assign flux_abort = TWO_BEAT_HEADER && flux_wait_q && (header_beat || idle_fire);
+
+  // a short view is padded even under a header hold, because the hold waits for the view to end
+  assign pad_start = header_beat && view_open_q && !flux_wait_q && !closing_q && !view_full;
+
+  assign idle_next = idle_count_q + 1'b1;
+  assign idle_fire = view_open_q && !closing_q && !s_axis_tvalid_i &&
+      (idle_next == close_timeout_i);
+
+  assign pixel_admit = pixel_beat && view_open_q && !flux_wait_q && !closing_q && !view_full &&
+      out_free;
+  assign cut_take = pixel_beat && view_open_q && !flux_wait_q && !closing_q && view_full;
+  assign orphan_take = pixel_beat && (!view_open_q || closing_q);
+  assign pad_emit = view_open_q && closing_q && !view_full && out_free;
+  assign emit = pixel_admit || pad_emit;
+
+  assign gap = seen_header_q && (beat_view != view_q + 1'b1);
+  assign flux_zero = (beat_flux == '0);
+
+  // HANDSHAKE
+  always_comb begin
+    s_axis_tready_o = 1'b0;
+    if (admit_i) begin
+      if (s_axis_tuser_i) begin
+        s_axis_tready_o = header_wants && (!view_open_q || close_fire);
+      end else if (flux_wait_q || !view_open_q || closing_q || view_full) begin
+        s_axis_tready_o = 1'b1;
+      end else begin
+        s_axis_tready_o = out_free;
+      end
+    end
+  end
+
+  assign header_accept_o = header_accept;
+  assign view_active_o   = view_active_q || header_accept;
+
+  // NEXT PIXEL
+  always_comb begin
+    pix_data_d                = '0;
+    pix_data_d.tag.seq        = seq_q;
+    pix_data_d.tag.index      = index_q;
+    pix_data_d.tag.row_end    = (column_q == '0) || (remaining_q == 1);
+    pix_data_d.tag.view_first = (index_q == '0);
+    pix_data_d.tag.view_last  = (remaining_q == 1);
+    pix_data_d.tag.epoch      = epoch_q;
+    pix_data_d.tag.flags      = '0;
+    pix_data_d.flux           = flux_q;
+    if (pad_emit) begin
+      pix_data_d.tag.flags[FLAG_PADDED] = 1'b1;
+      pix_data_d.count                  = '0;
+    end else begin
+      pix_data_d.count = s_axis_tdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pix_valid_q <= 1'b0;
+    end else if (out_free) begin
+      pix_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      pix_data_q <= pix_data_d;
+    end
+  end
+
+  assign pix_valid_o = pix_valid_q;
+  assign pix_data_o  = pix_data_q;
+
+  // VIEW CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_open_q       <= 1'b0;
+      flux_wait_q       <= 1'b0;
+      closing_q         <= 1'b0;
+      view_active_q     <= 1'b0;
+      seen_header_q     <= 1'b0;
+      view_q            <= '0;
+      flux_q            <= '0;
+      epoch_q           <= 1'b0;
+      remaining_q       <= '0;
+      index_q           <= '0;
+      column_q          <= '0;
+      row_last_q        <= '0;
+      received_q        <= '0;
+      truncated_q       <= 1'b0;
+      overlong_q        <= 1'b0;
+      gap_q             <= 1'b0;
+      flux_fault_q      <= 1'b0;
+      new_calibration_q <= 1'b0;
+      seq_q             <= '0;
+      idle_count_q      <= '0;
+    end else begin
+      // idle timer
+      if (s_axis_tvalid_i) begin
+        idle_count_q <= '0;
+      end else begin
+        idle_count_q <= idle_next;
+      end
+
+      // close
+      if (close_fire) begin
+        view_open_q <= 1'b0;
+        closing_q   <= 1'b0;
+      end
+
+      // start padding
+      if (pad_start || (idle_fire && !flux_wait_q)) begin
+        closing_q <= 1'b1;
+        if (!view_full) begin
+          truncated_q <= 1'b1;
+        end
+      end
+
+      // flux beat or abandoned two-beat header
+      if (flux_take) begin
+        flux_wait_q  <= 1'b0;
+        flux_q       <= flux_zero ? FLUX_W'(1) : beat_flux;
+        flux_fault_q <= flux_zero;
+      end
+      if (flux_abort) begin
+        flux_wait_q  <= 1'b0;
+        closing_q    <= 1'b1;
+        truncated_q  <= 1'b1;
+        flux_fault_q <= 1'b1;
+        flux_q       <= FLUX_W'(1);
+      end
+
+      // header
+      if (header_accept) begin
+        view_open_q       <= 1'b1;
+        flux_wait_q       <= TWO_BEAT_HEADER;
+        seen_header_q     <= 1'b1;
+        view_q            <= beat_view;
+        epoch_q           <= header_epoch_i;
+        remaining_q       <= pixels_per_view_i;
+        index_q           <= '0;
+        row_last_q        <= PIX_W'(row_pixels_i - 1'b1);
+        column_q          <= PIX_W'(row_pixels_i - 1'b1);
+        received_q        <= '0;
+        truncated_q       <= 1'b0;
+        overlong_q        <= 1'b0;
+        gap_q             <= gap;
+        new_calibration_q <= header_new_calibration_i;
+        if (!TWO_BEAT_HEADER) begin
+          flux_q       <= flux_zero ? FLUX_W'(1) : beat_flux;
+          flux_fault_q <= flux_zero;
+        end else begin
+          flux_fault_q <= 1'b0;
+        end
+      end
+
+      // pixel and pad emission
+      if (emit) begin
+        remaining_q <= remaining_q - 1'b1;
+        index_q     <= index_q + 1'b1;
+        column_q    <= (column_q == '0) ? row_last_q : column_q - 1'b1;
+        seq_q       <= (seq_q == SEQ_LAST) ? '0 : seq_q + 1'b1;
+      end
+
+      // received count
+      if ((pixel_admit || cut_take) && (received_q != '1)) begin
+        received_q <= received_q + 1'b1;
+      end
+      if (cut_take) begin
+        overlong_q <= 1'b1;
+      end
+
+      // active until the last pixel is handed on
+      if (header_accept) begin
+        view_active_q <= 1'b1;
+      end else if (pix_valid_q && pix_ready_i && pix_data_q.tag.view_last) begin
+        view_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // VIEW RECORDS
+  always_comb begin
+    rec_d                              = '0;
+    rec_d.view                         = view_q;
+    rec_d.received                     = received_q;
+    rec_d.summary[SUM_TRUNCATED]       = truncated_q;
+    rec_d.summary[SUM_OVERLONG]        = overlong_q;
+    rec_d.summary[SUM_SEQ_GAP]         = gap_q;
+    rec_d.summary[SUM_FLUX_FAULT]      = flux_fault_q;
+    rec_d.summary[SUM_NEW_CALIBRATION] = new_calibration_q;
+  end
+
+  assign rec_push = close_fire;
+
+  pmd_fifo #(
+      .data_t(view_record_t),
+      .DEPTH (4)
+  ) u_record_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rec_push),
+      .in_ready_o (rec_room),
+      .in_data_i  (rec_d),
+      .out_valid_o(rec_valid_o),
+      .out_ready_i(rec_ready_i),
+      .out_data_o (rec_data_o)
+  );
+
+  // EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_view_o       <= 1'b0;
+      ev_orphan_o     <= 1'b0;
+      ev_cut_o        <= 1'b0;
+      ev_gap_o        <= 1'b0;
+      ev_truncated_o  <= 1'b0;
+      ev_overlong_o   <= 1'b0;
+      ev_flux_fault_o <= 1'b0;
+    end else begin
+      ev_view_o <= header_accept;
+      ev_orphan_o <= orphan_take;
+      ev_cut_o <= cut_take;
+      ev_gap_o <= header_accept && gap;
+      ev_truncated_o <= close_fire && truncated_q;
+      ev_overlong_o <= close_fire && overlong_q;
+      ev_flux_fault_o <= (header_accept && !TWO_BEAT_HEADER && flux_zero) ||
+          (flux_take && flux_zero) || flux_abort;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  pixel_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pix_valid_o && !pix_ready_i |=> pix_valid_o && $stable(
+      pix_data_o
+  ))
+  else $error("pixel changed while stalled");
+
+  record_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_data_o
+  ))
+  else $error("view record changed while stalled");
+
+  remaining_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(remaining_q) <= CFG.PIXELS_MAX)
+  else $error("remaining count %0d above PIXELS_MAX", remaining_q);
+
+  column_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) view_open_q |-> column_q <= row_last_q)
+  else $error("column counter above the row length");
+
+  seq_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(seq_q) < 2 * CFG.LANES)
+  else $error("sequence number out of range");
+
+  states_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (closing_q || flux_wait_q) |-> view_open_q && !(closing_q && flux_wait_q))
+  else $error("closing or flux wait without an open view");
+
+  no_emit_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> view_open_q && !flux_wait_q)
+  else $error("pixel emitted outside a view");
+
+  no_pixel_when_inactive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !view_active_q |-> !pix_valid_q)
+  else $error("pixel pending with no active view");
+
+  header_closes_full_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_accept && view_open_q |-> view_full && rec_push)
+  else $error("header accepted before its view was complete");
+
+  record_never_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> rec_room)
+  else $error("view record pushed into a full FIFO");
+
+  beat_classified_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {pixel_admit, cut_take, orphan_take, flux_take}
+  ))
+  else $error("pixel beat taken two ways");
+
+  pixel_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tvalid_i && s_axis_tready_o && !s_axis_tuser_i |->
+      pixel_admit || cut_take || orphan_take || flux_take)
+  else $error("pixel beat accepted but not used");
+`endif
+
+endmodule
