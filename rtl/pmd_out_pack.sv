@@ -1,0 +1,269 @@
+// Reorder buffer and packer that puts pixel and trailer beats on the output stream in order.
+module pmd_out_pack
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT,
+    parameter type result_t = struct packed {
+      struct packed {
+        logic [seq_width(CFG)-1:0]   seq;
+        logic [pixel_width(CFG)-1:0] index;
+        logic                        row_end;
+        logic                        view_first;
+        logic                        view_last;
+        logic                        epoch;
+        logic [FLAG_W-1:0]           flags;
+      } tag;
+      logic [CFG.MATERIALS-1:0][ACC_W-1:0] acc;
+    },
+    parameter type view_record_t = struct packed {
+      logic [VIEW_W-1:0]    view;
+      logic [15:0]          received;
+      logic [SUMMARY_W-1:0] summary;
+    },
+    localparam int unsigned MATERIALS = CFG.MATERIALS,
+    localparam int unsigned OUT_DATA_W = out_data_width(CFG)
+) (
+    input logic clk_i,
+    // Assertions use the reset in disable iff, which Verilator counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // lane results
+    input logic    result_valid_i,
+    input result_t result_i,
+
+    // view records
+    input  logic         rec_valid_i,
+    output logic         rec_ready_o,
+    input  view_record_t rec_data_i,
+
+    input logic [1:0][MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_i,
+
+    // output stream
+    output logic [OUT_DATA_W-1:0] m_axis_tdata_o,
+    output logic                  m_axis_tlast_o,
+    output logic                  m_axis_tvalid_o,
+    input  logic                  m_axis_tready_i,
+
+    // pixel departures
+    output logic credit_return_o,
+    output logic pixel_done_o,
+    output logic pixel_done_epoch_o
+);
+
+  // SIZES
+  localparam int unsigned SEQ_W = seq_width(CFG);
+  localparam int unsigned DEPTH = CFG.LANES << 1;
+  localparam int unsigned RECEIVED_W = 16;
+  localparam int unsigned ACC_BIT_W = $clog2(ACC_W);
+  localparam logic [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
+  localparam logic [OUT_W-1:0] OUT_MIN = {1'b1, {(OUT_W - 1) {1'b0}}};
+  localparam logic [FLAG_W-1:0] PADDED_FLAGS = FLAG_W'(1) << FLAG_PADDED;
+
+  typedef struct packed {
+    logic [FLAG_W-1:0]               flags;
+    logic [MATERIALS-1:0][OUT_W-1:0] material;
+  } pixel_beat_t;
+
+  typedef struct packed {
+    logic [SUMMARY_W-1:0]  summary;
+    logic [RECEIVED_W-1:0] received;
+    logic [VIEW_W-1:0]     view;
+  } trailer_beat_t;
+
+  typedef struct packed {
+    pixel_beat_t beat;
+    logic        view_last;
+    logic        epoch;
+  } entry_t;
+
+  typedef enum logic {
+    EMIT_PIXELS,
+    EMIT_TRAILER
+  } emit_state_e;
+
+  // ROUNDING
+  // rnd(v, s) adds half an output LSB, which is the same as adding bit s-1 after the shift.
+  function automatic logic [ACC_W-1:0] round_shift(logic [ACC_W-1:0] value,
+                                                   logic [OUT_SHIFT_W-1:0] shift);
+    logic [ACC_W-1:0] shifted;
+    logic             half;
+    shifted = ACC_W'($signed(value) >>> shift);
+    half = (shift != '0) && value[ACC_BIT_W'(shift-1'b1)];
+    return shifted + ACC_W'(half);
+  endfunction
+
+  logic   [MATERIALS-1:0][OUT_SHIFT_W-1:0] shift;
+  logic   [MATERIALS-1:0][      ACC_W-1:0] rounded;
+  logic   [MATERIALS-1:0]                  fits;
+  entry_t                                  incoming;
+
+  always_comb begin
+    shift = out_shift_i[result_i.tag.epoch];
+    incoming.view_last = result_i.tag.view_last;
+    incoming.epoch = result_i.tag.epoch;
+    for (int unsigned m = 0; m < MATERIALS; m++) begin
+      rounded[m] = round_shift(result_i.acc[m], shift[m]);
+      fits[m] = (rounded[m][ACC_W-1:OUT_W-1] == '0) || (rounded[m][ACC_W-1:OUT_W-1] == '1);
+      if (fits[m]) begin
+        incoming.beat.material[m] = rounded[m][OUT_W-1:0];
+      end else if (rounded[m][ACC_W-1]) begin
+        incoming.beat.material[m] = OUT_MIN;
+      end else begin
+        incoming.beat.material[m] = OUT_MAX;
+      end
+    end
+    incoming.beat.flags = result_i.tag.flags | (FLAG_W'(!(&fits)) << FLAG_CLIPPED);
+
+    if (result_i.tag.flags[FLAG_PADDED]) begin
+      incoming.beat.material = '0;
+      incoming.beat.flags = PADDED_FLAGS;
+    end
+  end
+
+  // REORDER BUFFER
+  entry_t [DEPTH-1:0] entry_q;
+  logic   [DEPTH-1:0] occupied_q;
+  logic   [SEQ_W-1:0] head_q;
+  entry_t             head_entry;
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      entry_q[result_i.tag.seq] <= incoming;
+    end
+  end
+
+  assign head_entry = entry_q[head_q];
+
+  // BEAT SELECTION
+  emit_state_e   state_q;
+  logic          out_valid_q;
+  logic          out_last_q;
+  logic          out_epoch_q;
+  logic          view_flagged_q;  // some pixel of the view had a quality flag
+  logic          out_free;
+  logic          take_pixel;
+  logic          take_trailer;
+  trailer_beat_t trailer;
+
+  assign out_free = !out_valid_q || m_axis_tready_i;
+  assign take_pixel = (state_q == EMIT_PIXELS) && occupied_q[head_q] && out_free;
+  assign take_trailer = (state_q == EMIT_TRAILER) && rec_valid_i && out_free;
+  assign rec_ready_o = (state_q == EMIT_TRAILER) && out_free;
+
+  assign trailer.view = rec_data_i.view;
+  assign trailer.received = rec_data_i.received;
+  assign trailer.summary = rec_data_i.summary | (SUMMARY_W'(view_flagged_q) << SUM_PIXEL_FLAGS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q     <= '0;
+      head_q         <= '0;
+      state_q        <= EMIT_PIXELS;
+      view_flagged_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_last_q     <= 1'b0;
+      out_epoch_q    <= 1'b0;
+    end else begin
+      if (result_valid_i) begin
+        occupied_q[result_i.tag.seq] <= 1'b1;
+      end
+      if (take_pixel) begin
+        occupied_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+        if (|(head_entry.beat.flags & FLAG_QUALITY_MASK)) begin
+          view_flagged_q <= 1'b1;
+        end
+        if (head_entry.view_last) begin
+          state_q <= EMIT_TRAILER;
+        end
+      end
+      if (take_trailer) begin
+        view_flagged_q <= 1'b0;
+        state_q <= EMIT_PIXELS;
+      end
+
+      if (take_pixel || take_trailer) begin
+        out_valid_q <= 1'b1;
+        out_last_q  <= take_trailer;
+        out_epoch_q <= head_entry.epoch;
+      end else if (m_axis_tready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  logic [OUT_DATA_W-1:0] out_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (take_pixel) begin
+      out_data_q <= OUT_DATA_W'(head_entry.beat);
+    end else if (take_trailer) begin
+      out_data_q <= OUT_DATA_W'(trailer);
+    end
+  end
+
+  // OUTPUTS
+  assign m_axis_tdata_o = out_data_q;
+  assign m_axis_tlast_o = out_last_q;
+  assign m_axis_tvalid_o = out_valid_q;
+  assign pixel_done_o = out_valid_q && m_axis_tready_i && !out_last_q;
+  assign pixel_done_epoch_o = out_epoch_q;
+  assign credit_return_o = pixel_done_o;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [1:0] trailers_owed_q;  // records taken whose trailer has not left
+  pixel_beat_t out_pixel;
+
+  assign out_pixel = pixel_beat_t'(m_axis_tdata_o[$bits(pixel_beat_t)-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trailers_owed_q <= '0;
+    end else begin
+      trailers_owed_q <= trailers_owed_q + 2'(rec_valid_i && rec_ready_o)
+          - 2'(m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o);
+    end
+  end
+
+  a_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid_i |-> !occupied_q[result_i.tag.seq]);
+
+  a_credits_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      occupied_q
+  ) + (out_valid_q && !out_last_q) <= DEPTH);
+
+  a_tvalid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o);
+
+  a_axis_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o
+      && $stable(
+      m_axis_tdata_o
+  ) && $stable(
+      m_axis_tlast_o
+  ));
+
+  a_record_makes_trailer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_i && rec_ready_o |=> m_axis_tvalid_o && m_axis_tlast_o);
+
+  a_one_trailer_per_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trailers_owed_q <= 2'd1);
+
+  a_trailer_has_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && m_axis_tlast_o |-> trailers_owed_q == 2'd1);
+
+  a_padded_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tlast_o && out_pixel.flags[FLAG_PADDED]
+      |-> out_pixel.flags == PADDED_FLAGS && out_pixel.material == '0);
+`endif
+
+endmodule
