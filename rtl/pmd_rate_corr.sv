@@ -421,7 +421,7 @@ module pmd_rate_corr
   else $error("output changed while stalled");
 
   phase_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q <= PHASE_LAST)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(phase_q) < PERIOD)
   else $error("phase %0d out of range", phase_q);
 
   context_free_at_handshake :
