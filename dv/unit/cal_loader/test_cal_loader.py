@@ -1,0 +1,751 @@
+"""Unit test of pmd_cal_loader against an independent decoding of the calibration images."""
+
+import logging
+import math
+import random
+import zlib
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiRamRead, AxiReadBus
+
+SEED = 20251220
+WATCHDOG_CYCLES = 400000
+MEMORY_SIZE = 1 << 22
+
+RATE, AIR, BAD, MAP, COEF = range(5)
+TABLE_NAMES = ["RATE", "AIR", "BAD", "MAP", "COEF"]
+
+OK, E_AXI, E_CRC, E_TYPE, E_ALIGN, E_LENGTH, E_GROUP, E_LIVE = range(8)
+E_INVALID, E_INCOMPLETE, E_MAP_ENTRY, E_LOST = 8, 9, 10, 11
+COEF_DATA_MASK = 0x00FFFFFF_00FFFFFF
+
+
+# BUILD CONFIGURATION
+@dataclass
+class Config:
+    bins: int
+    materials: int
+    max_degree: int
+    lanes: int
+    pixels: int
+    groups: int
+
+    @property
+    def group_width(self):
+        return max(1, (self.groups - 1).bit_length())
+
+    @property
+    def air_beats(self):
+        return (self.bins + 3) // 4
+
+    def terms(self, degree):
+        return math.comb(self.bins + degree, degree)
+
+    def slots(self, degree):
+        return max(self.materials, 3) * self.terms(degree)
+
+    def rounds(self, degree):
+        return -(-self.slots(degree) // self.lanes)
+
+    def padded_slots(self, degree):
+        return self.rounds(degree) * self.lanes
+
+    def table_bytes(self, kind, degree=1, count=1):
+        return {
+            RATE: 512,
+            AIR: self.pixels * 8 * self.air_beats,
+            BAD: self.pixels // 8,
+            MAP: self.pixels,
+            COEF: count * self.padded_slots(degree) * 4,
+        }[kind]
+
+
+def read_config(dut):
+    return Config(
+        bins=int(dut.cfg_bins.value),
+        materials=int(dut.cfg_materials.value),
+        max_degree=int(dut.cfg_max_degree.value),
+        lanes=int(dut.cfg_lanes.value),
+        pixels=int(dut.cfg_pixels_max.value),
+        groups=int(dut.cfg_groups.value),
+    )
+
+
+# IMAGES
+def rate_image(rng):
+    out = bytearray()
+    for _ in range(32):
+        for _ in range(3):
+            out += (rng.getrandbits(24) | (rng.getrandbits(8) << 24)).to_bytes(4, "little")
+        out += bytes(4)
+    return bytes(out)
+
+
+def air_image(cfg, rng):
+    return bytes(rng.getrandbits(8) for _ in range(cfg.table_bytes(AIR)))
+
+
+def bad_image(cfg, rng):
+    return bytes(rng.getrandbits(8) for _ in range(cfg.table_bytes(BAD)))
+
+
+def map_image(cfg, rng, groups):
+    return bytes(rng.choice(groups) for _ in range(cfg.pixels))
+
+
+def coef_image(cfg, rng, degree, count):
+    out = bytearray()
+    for _ in range(count):
+        for slot in range(cfg.padded_slots(degree)):
+            word = rng.getrandbits(32) if slot < cfg.slots(degree) else 0
+            out += word.to_bytes(4, "little")
+    return bytes(out)
+
+
+@dataclass
+class Descriptor:
+    kind: int
+    data: bytes
+    source: int
+    first: int = 0
+    count: int = 0
+    length: int = None
+    crc: int = None
+    word0_extra: int = 0
+
+    def encode(self):
+        length = len(self.data) if self.length is None else self.length
+        crc = zlib.crc32(self.data) if self.crc is None else self.crc
+        word0 = self.kind | (self.first << 8) | (self.count << 16) | self.word0_extra
+        raw = word0.to_bytes(4, "little") + length.to_bytes(4, "little")
+        raw += self.source.to_bytes(8, "little") + crc.to_bytes(4, "little")
+        return raw + bytes(12)
+
+
+# REFERENCE DECODING
+def expected_writes(cfg, desc, copy, limit_beats=None):
+    """Write-bus transactions (table, copy, addr, data, mask) for a table image."""
+    data = desc.data
+    beats = len(data) // 8 if limit_beats is None else limit_beats
+    words = [int.from_bytes(data[8 * i : 8 * i + 8], "little") for i in range(len(data) // 8)]
+    full = (1 << 64) - 1
+    out = []
+    if desc.kind in (RATE, BAD, MAP):
+        for i in range(beats):
+            out.append((desc.kind, copy, i, words[i], full))
+    elif desc.kind == AIR:
+        entries = beats // cfg.air_beats
+        for p in range(entries):
+            value = 0
+            for b in range(cfg.bins):
+                word = words[p * cfg.air_beats + b // 4]
+                value |= ((word >> (16 * (b % 4))) & 0xFFFF) << (16 * b)
+            out.append((AIR, copy, p, value, (1 << (16 * cfg.bins)) - 1))
+    else:
+        padded = cfg.padded_slots(desc.degree)
+        for i in range(beats):
+            group = desc.first + (2 * i) // padded
+            slot = (2 * i) % padded
+            word_lo = int.from_bytes(data[8 * i : 8 * i + 4], "little") & 0xFFFFFF
+            word_hi = int.from_bytes(data[8 * i + 4 : 8 * i + 8], "little") & 0xFFFFFF
+            addr = (slot << cfg.group_width) | group
+            out.append((COEF, None, addr, word_lo | (word_hi << 32), COEF_DATA_MASK))
+    return out
+
+
+@dataclass
+class Outcome:
+    code: int = OK
+    index: int = 0
+    writes: list = field(default_factory=list)
+    tables: int = 0
+    map_mask: int = 0
+    lost: bool = False
+
+
+class LoaderModel:
+    """Loader behaviour written from the calibration section of the specification."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.valid = {}  # group -> degree
+
+    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults):
+        cfg = self.cfg
+        if descs and base % 32:
+            return Outcome(E_ALIGN, 0)
+        passes = [False, True] if quiesce else [True]
+        outcome = None
+        for writing in passes:
+            outcome = self._pass(descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults)
+            if outcome.code != OK:
+                if quiesce and writing:
+                    outcome.code = E_LOST
+                    outcome.lost = True
+                return outcome
+        return outcome
+
+    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults):
+        cfg = self.cfg
+        out = Outcome()
+        touched = set()
+        tables = set()
+        map_mask = 0
+        for i, d in enumerate(descs):
+            out.index = i
+            desc_addr_fault = faults.get(("desc", i))
+            if desc_addr_fault:
+                out.code = E_AXI
+                return out
+            reserved = d.word0_extra & 0xFF0000F8
+            if d.kind > 4 or reserved:
+                out.code = E_TYPE
+                return out
+            if d.source % 8:
+                out.code = E_ALIGN
+                return out
+            if d.kind == COEF and (d.count == 0 or d.first + d.count > cfg.groups):
+                out.code = E_GROUP
+                return out
+            length = len(d.data) if d.length is None else d.length
+            if length != cfg.table_bytes(d.kind, degree, d.count):
+                out.code = E_LENGTH
+                return out
+            groups = set(range(d.first, d.first + d.count)) if d.kind == COEF else set()
+            if d.kind == COEF and not quiesce and any(active_mask >> g & 1 for g in groups):
+                out.code = E_LIVE
+                return out
+            d.degree = degree
+            if d.kind == COEF and writing:
+                for g in groups:
+                    self.valid.pop(g, None)
+            if d.kind == MAP:
+                map_mask = 0
+            beats = length // 8
+            copy = None if d.kind == COEF else 1 - (active_select >> d.kind & 1)
+            error_beat = faults.get(("data", i))
+            if d.kind == MAP:
+                for beat in range(beats):
+                    if any(b >= cfg.groups for b in d.data[8 * beat : 8 * beat + 8]):
+                        if error_beat is None or beat < error_beat:
+                            error_beat = beat
+                            out.code = E_MAP_ENTRY
+                        break
+            if error_beat is not None:
+                if out.code == OK:
+                    out.code = E_AXI
+                if writing:
+                    out.writes += expected_writes(cfg, d, copy, error_beat)
+                return out
+            if writing:
+                out.writes += expected_writes(cfg, d, copy)
+            if d.kind == MAP:
+                for b in d.data:
+                    map_mask |= 1 << b
+            crc = zlib.crc32(d.data) if d.crc is None else d.crc
+            if crc != zlib.crc32(d.data):
+                out.code = E_CRC
+                return out
+            if d.kind == COEF:
+                touched |= groups
+                if writing:
+                    for g in groups:
+                        self.valid[g] = degree
+            else:
+                tables.add(d.kind)
+        out.index = len(descs)
+        out.tables = sum(1 << t for t in tables)
+        out.map_mask = map_mask
+        if not calibrated and tables != {RATE, AIR, BAD, MAP}:
+            out.code = E_INCOMPLETE
+            return out
+        new_mask = map_mask if MAP in tables else active_mask
+        for g in range(cfg.groups):
+            if new_mask >> g & 1 and g not in touched and self.valid.get(g) != degree:
+                out.code = E_INVALID
+                return out
+        return out
+
+
+# MEMORY WITH FAULTS AND LATENCY
+class FaultyRam(AxiRamRead):
+    def __init__(self, *args, rng=None, latency=False, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.error_addrs = set()
+        self.rng = rng
+        self.latency = latency
+
+    async def _read(self, address, length):
+        if self.latency and self.rng.random() < 0.15:
+            await ClockCycles(self.clock, self.rng.randint(1, 6))
+        if address in self.error_addrs:
+            raise ValueError("injected read error")
+        return await super()._read(address, length)
+
+
+# TESTBENCH
+class Bench:
+    def __init__(self, dut, seed, latency):
+        self.dut = dut
+        self.cfg = read_config(dut)
+        self.rng = random.Random(seed)
+        self.model = LoaderModel(self.cfg)
+        self.ram = FaultyRam(
+            AxiReadBus.from_prefix(dut, "m_axi"),
+            dut.clk_i,
+            dut.rst_ni,
+            reset_active_level=False,
+            size=MEMORY_SIZE,
+            rng=self.rng,
+            latency=latency,
+        )
+        if latency:
+            self.ram.ar_channel.set_pause_generator(self._pause(0.2))
+            self.ram.r_channel.set_pause_generator(self._pause(0.2))
+        self.ram.log.setLevel(logging.WARNING)
+        self.writes = []
+        self.ar_log = []
+        self.outstanding = 0
+        self.max_outstanding = 0
+        self.protocol_errors = []
+        self.calibrated = False
+        self.active_select = 0
+        self.active_mask = 0
+        self.on_hold = None
+
+    def _pause(self, probability):
+        rng = random.Random(self.rng.getrandbits(32))
+        while True:
+            yield rng.random() < probability
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.start_i.value = 0
+        dut.desc_base_i.value = 0
+        dut.desc_count_i.value = 0
+        dut.degree_i.value = 1
+        dut.quiesce_i.value = 0
+        dut.active_select_i.value = 0
+        dut.active_mask_i.value = 0
+        dut.calibrated_i.value = 0
+        dut.hold_granted_i.value = 0
+        await ClockCycles(dut.clk_i, 4)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
+        cocotb.start_soon(self._monitor())
+
+    async def _monitor(self):
+        dut = self.dut
+        arvalid_prev = False
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.rst_ni.value) == 0:
+                continue
+            if int(dut.m_axi_rready.value) != 1:
+                self.protocol_errors.append("RREADY low out of reset")
+            if int(dut.write_valid_o.value):
+                self.writes.append(
+                    (
+                        int(dut.write_table_o.value),
+                        int(dut.write_copy_o.value),
+                        int(dut.write_addr_o.value),
+                        int(dut.write_data_o.value),
+                    )
+                )
+            if int(dut.m_axi_arvalid.value) and not arvalid_prev:
+                self.outstanding += 1
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                addr = int(dut.m_axi_araddr.value)
+                beats = int(dut.m_axi_arlen.value) + 1
+                self.ar_log.append((addr, beats))
+                if (addr & 0xFFF) + 8 * beats > 0x1000:
+                    self.protocol_errors.append(f"burst at {addr:#x} of {beats} beats crosses 4 KB")
+                if beats > 16 or int(dut.m_axi_arsize.value) != 3 or int(dut.m_axi_arburst.value) != 1:
+                    self.protocol_errors.append(f"bad burst at {addr:#x}")
+            arvalid_prev = bool(int(dut.m_axi_arvalid.value)) and not int(dut.m_axi_arready.value)
+            if int(dut.m_axi_rvalid.value) and not int(dut.busy_o.value):
+                self.protocol_errors.append("read beat while no list runs")
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rlast.value):
+                self.outstanding -= 1
+            self.max_outstanding = max(self.max_outstanding, self.outstanding)
+            if self.outstanding > 4:
+                self.protocol_errors.append("more than four bursts outstanding")
+
+    def place(self, addr, data):
+        self.ram.write(addr, data)
+
+    async def run_list(self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0):
+        dut = self.dut
+        faults = faults or {}
+        for i, d in enumerate(descs):
+            self.place(base + 32 * i, d.encode())
+            self.place(d.source, d.data)
+        self.ram.error_addrs = set()
+        for (kind, i), beat in faults.items():
+            if kind == "desc":
+                self.ram.error_addrs.add(base + 32 * i + 8 * beat)
+            else:
+                self.ram.error_addrs.add((descs[i].source & ~7) + 8 * beat)
+        expected = self.model.run(
+            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults
+        )
+        self.writes = []
+        self.ar_log = []
+        await RisingEdge(dut.clk_i)
+        dut.desc_base_i.value = base
+        dut.desc_count_i.value = len(descs)
+        dut.degree_i.value = degree
+        dut.quiesce_i.value = int(quiesce)
+        dut.active_select_i.value = self.active_select
+        dut.active_mask_i.value = self.active_mask
+        dut.calibrated_i.value = int(self.calibrated)
+        dut.start_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.start_i.value = 0
+        dut.desc_base_i.value = 0
+        dut.desc_count_i.value = 0
+        dut.quiesce_i.value = 0
+        result = None
+        holds = 0
+        for _ in range(WATCHDOG_CYCLES):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if holds == 0 and int(dut.hold_request_o.value) and int(dut.busy_o.value):
+                if not int(dut.done_o.value) and not int(dut.error_o.value):
+                    holds += 1
+                    if on_hold is not None:
+                        on_hold()
+                        on_hold = None
+                    await RisingEdge(dut.clk_i)
+                    dut.hold_granted_i.value = 1
+                    await RisingEdge(dut.clk_i)
+                    dut.hold_granted_i.value = 0
+                    continue
+            if int(dut.done_o.value) or int(dut.error_o.value):
+                result = (
+                    int(dut.done_o.value),
+                    int(dut.error_o.value),
+                    int(dut.lost_o.value),
+                    int(dut.tables_o.value),
+                    int(dut.map_mask_o.value),
+                    int(dut.map_mask_valid_o.value),
+                )
+                break
+        assert result is not None, "watchdog: list never finished"
+        # drained: nothing outstanding once the result is reported
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        code = int(dut.error_code_o.value)
+        index = int(dut.error_index_o.value)
+        busy = int(dut.busy_o.value)
+        if result[1]:
+            # idle gap so that a beat left over from an undrained burst is seen by the monitor
+            await ClockCycles(dut.clk_i, 24)
+        done, error, lost, tables, map_mask, map_mask_valid = result
+        return expected, dict(
+            done=done,
+            error=error,
+            lost=lost,
+            tables=tables,
+            map_mask=map_mask,
+            map_mask_valid=map_mask_valid,
+            code=code,
+            index=index,
+            holds=holds,
+            busy=busy,
+        )
+
+    def check(self, expected, got, label):
+        dut = self.dut
+        assert not self.protocol_errors, f"{label}: {self.protocol_errors}"
+        assert self.outstanding == 0, f"{label}: {self.outstanding} bursts still outstanding at the result"
+        assert got["code"] == expected.code, f"{label}: code {got['code']} expected {expected.code}"
+        if expected.code == OK:
+            assert got["done"] == 1 and got["error"] == 0, f"{label}: done/error {got}"
+            assert got["tables"] == expected.tables, f"{label}: tables {got['tables']:#x} != {expected.tables:#x}"
+            if expected.tables >> MAP & 1:
+                assert got["map_mask_valid"] == 1
+                assert got["map_mask"] == expected.map_mask, f"{label}: map mask differs"
+            else:
+                assert got["map_mask_valid"] == 0
+        else:
+            assert got["done"] == 0 and got["error"] == 1, f"{label}: done/error {got}"
+            assert got["index"] == expected.index, f"{label}: index {got['index']} expected {expected.index}"
+            assert got["lost"] == int(expected.lost), f"{label}: lost {got['lost']}"
+        assert len(self.writes) == len(expected.writes), (
+            f"{label}: {len(self.writes)} writes, expected {len(expected.writes)}"
+        )
+        for n, (w, e) in enumerate(zip(self.writes, expected.writes)):
+            table, copy, addr, data, mask = e
+            assert w[0] == table, f"{label}: write {n} table {w[0]} expected {table}"
+            if copy is not None:
+                assert w[1] == copy, f"{label}: write {n} copy {w[1]} expected {copy}"
+            assert w[2] == addr, f"{label}: write {n} addr {w[2]:#x} expected {addr:#x}"
+            assert (w[3] & mask) == (data & mask), f"{label}: write {n} data {w[3]:#x} expected {data:#x}"
+        dut._log.info("%s: code %d, %d writes, %d bursts", label, got["code"], len(self.writes), len(self.ar_log))
+
+    def commit(self, expected):
+        """Apply a good list the way the view sequencer would."""
+        self.calibrated = True
+        self.active_select ^= expected.tables
+        if expected.tables >> MAP & 1:
+            self.active_mask = expected.map_mask
+
+
+# LIST BUILDERS
+def full_list(cfg, rng, source, degree, map_groups, coef_groups):
+    descs = [
+        Descriptor(RATE, rate_image(rng), source),
+        Descriptor(AIR, air_image(cfg, rng), 0),
+        Descriptor(BAD, bad_image(cfg, rng), 0),
+        Descriptor(MAP, map_image(cfg, rng, map_groups), 0),
+    ]
+    first, count = coef_groups
+    descs.append(Descriptor(COEF, coef_image(cfg, rng, degree, count), 0, first, count))
+    return lay_out(descs, source)
+
+
+def lay_out(descs, source, gap=0x40):
+    addr = source
+    for d in descs:
+        d.source = addr
+        addr = (addr + len(d.data) + gap + 7) & ~7
+    return descs
+
+
+async def setup(dut, seed, latency):
+    bench = Bench(dut, seed, latency)
+    await bench.start()
+    return bench
+
+
+async def good_load(bench, degree, map_groups, coef_groups, source=0x10000, base=0x1000):
+    cfg = bench.cfg
+    descs = full_list(cfg, bench.rng, source, degree, map_groups, coef_groups)
+    expected, got = await bench.run_list(descs, base, degree)
+    bench.check(expected, got, "full list")
+    assert expected.code == OK
+    bench.commit(expected)
+    return descs
+
+
+# TESTS
+@cocotb.test()
+async def test_every_table(dut):
+    """Every table type through the write bus, then an AIR-only reload into the other copy."""
+    bench = await setup(dut, SEED, latency=True)
+    cfg = bench.cfg
+    degree = cfg.max_degree
+    await good_load(bench, degree, [0, 1, 2], (0, 3))
+    descs = lay_out([Descriptor(AIR, air_image(cfg, bench.rng), 0)], 0x80000)
+    expected, got = await bench.run_list(descs, 0x2000, degree)
+    bench.check(expected, got, "air only")
+    bench.commit(expected)
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """No memory latency: table bursts back to back, four outstanding."""
+    bench = await setup(dut, SEED + 1, latency=False)
+    cfg = bench.cfg
+    await good_load(bench, 1, [0], (0, 1))
+    assert bench.max_outstanding == 4, f"at most {bench.max_outstanding} bursts outstanding"
+    descs = lay_out([Descriptor(MAP, map_image(cfg, bench.rng, [0]), 0)], 0x90000)
+    expected, got = await bench.run_list(descs, 0x2000, 1)
+    bench.check(expected, got, "map back to back")
+
+
+@cocotb.test()
+async def test_coef_padding(dut):
+    """Multi-group coefficients at the maximum degree, odd slot counts padded, 4 KB crossings."""
+    bench = await setup(dut, SEED + 2, latency=True)
+    cfg = bench.cfg
+    await good_load(bench, cfg.max_degree, [0], (0, 1))
+    for degree in range(1, cfg.max_degree + 1):
+        count = min(4, cfg.groups - 2)
+        data = coef_image(cfg, bench.rng, degree, count)
+        # start 40 bytes below a 4 KB boundary
+        descs = [Descriptor(COEF, data, 0x3_0000 - 40, 2, count)]
+        descs.append(Descriptor(MAP, map_image(cfg, bench.rng, [2, 1 + count]), 0x3_8000))
+        expected, got = await bench.run_list(descs, 0x2000, degree)
+        bench.check(expected, got, f"coef degree {degree}")
+        assert expected.code == OK
+        crossings = [a for a, n in bench.ar_log if (a >> 12) != ((a + 8 * n - 1) >> 12)]
+        assert not crossings
+        assert any((a & 0xFFF) == 0 for a, _ in bench.ar_log[1:]), "no burst started at the boundary"
+
+
+@cocotb.test()
+async def test_descriptor_errors(dut):
+    """TYPE, ALIGN, GROUP, LENGTH and LIVE, each checked in order."""
+    bench = await setup(dut, SEED + 3, latency=True)
+    cfg = bench.cfg
+    degree = cfg.max_degree
+    await good_load(bench, degree, [0, 1], (0, 2))
+    rng = bench.rng
+
+    def rate():
+        return Descriptor(RATE, rate_image(rng), 0x40000)
+
+    def coef(first, count, length=None):
+        return Descriptor(COEF, coef_image(cfg, rng, degree, count), 0x40000, first, count, length=length)
+
+    cases = [
+        ("type 5", [rate(), Descriptor(5, bytes(512), 0x50000)], None),
+        ("reserved bits", [Descriptor(RATE, rate_image(rng), 0x50000, word0_extra=0x08)], None),
+        ("reserved high", [Descriptor(RATE, rate_image(rng), 0x50000, word0_extra=0x01000000)], None),
+        ("type before align", [Descriptor(6, bytes(512), 0x50004)], None),
+        ("source align", [rate(), Descriptor(BAD, bad_image(cfg, rng), 0x50004)], None),
+        ("group count zero", [Descriptor(COEF, bytes(64), 0x50000, 3, 0)], None),
+        ("group past end", [coef(cfg.groups - 1, 2)], None),
+        ("group before length", [Descriptor(COEF, bytes(64), 0x50000, cfg.groups, 1)], None),
+        ("rate length", [Descriptor(RATE, rate_image(rng), 0x50000, length=504)], None),
+        ("coef unpadded", [coef(4, 1, length=cfg.slots(degree) * 4)], None),
+        ("coef live", [coef(1, 2)], None),
+        ("length before live", [coef(0, 1, length=8)], None),
+    ]
+    for label, descs, faults in cases:
+        descs = lay_out(descs, 0x50000)
+        for d in descs:
+            if label in ("source align", "type before align") and d.kind != RATE:
+                d.source += 4
+        expected, got = await bench.run_list(descs, 0x2000, degree, faults=faults)
+        bench.check(expected, got, label)
+        assert expected.code != OK
+    # misaligned descriptor base
+    descs = lay_out([rate()], 0x50000)
+    expected, got = await bench.run_list(descs, 0x2010, degree)
+    bench.check(expected, got, "base align")
+    assert expected.code == E_ALIGN
+
+
+@cocotb.test()
+async def test_data_errors(dut):
+    """AXI errors with bursts outstanding, MAP_ENTRY, CRC, then a good list after each."""
+    bench = await setup(dut, SEED + 4, latency=True)
+    cfg = bench.cfg
+    degree = min(2, cfg.max_degree)
+    rng = bench.rng
+    await good_load(bench, degree, [0, 1], (0, 2))
+    big_beats = cfg.table_bytes(AIR) // 8
+
+    def air():
+        return Descriptor(AIR, air_image(cfg, rng), 0)
+
+    cases = []
+    cases.append(("axi mid air", lay_out([air()], 0x60000), {("data", 0): big_beats // 2}))
+    cases.append(("axi first beat", lay_out([air()], 0x60000), {("data", 0): 0}))
+    cases.append(("axi last beat", lay_out([air()], 0x60000), {("data", 0): big_beats - 1}))
+    cases.append(("axi descriptor", lay_out([air(), air()], 0x60000), {("desc", 1): 2}))
+    bad_map = bytearray(map_image(cfg, rng, [0, 1]))
+    bad_map[cfg.pixels // 2 + 3] = cfg.groups
+    if cfg.groups < 256:
+        cases.append(("map entry", lay_out([Descriptor(MAP, bytes(bad_map), 0)], 0x60000), None))
+    wrong = Descriptor(BAD, bad_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 0x10
+    cases.append(("crc", lay_out([Descriptor(RATE, rate_image(rng), 0), wrong], 0x60000), None))
+    coef_wrong = Descriptor(COEF, coef_image(cfg, rng, degree, 3), 0, 4, 3)
+    coef_wrong.crc = zlib.crc32(coef_wrong.data) ^ 1
+    cases.append(("coef crc", lay_out([coef_wrong], 0x60000), None))
+    for label, descs, faults in cases:
+        expected, got = await bench.run_list(descs, 0x2000, degree, faults=faults)
+        bench.check(expected, got, label)
+        assert expected.code != OK
+        descs = lay_out([Descriptor(RATE, rate_image(rng), 0)], 0x70000)
+        expected, got = await bench.run_list(descs, 0x3000, degree)
+        bench.check(expected, got, label + ", next list")
+        assert expected.code == OK
+        bench.commit(expected)
+    # the groups whose CRC failed are no longer valid
+    descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0, 5]), 0)], 0x70000)
+    expected, got = await bench.run_list(descs, 0x3000, degree)
+    bench.check(expected, got, "map to a failed group")
+    assert expected.code == E_INVALID
+
+
+@cocotb.test()
+async def test_end_of_list(dut):
+    """INCOMPLETE before the first commit, INVALID at a changed degree, empty lists."""
+    bench = await setup(dut, SEED + 5, latency=True)
+    cfg = bench.cfg
+    rng = bench.rng
+    degree = cfg.max_degree
+    expected, got = await bench.run_list([], 0x2000, degree)
+    bench.check(expected, got, "empty before commit")
+    assert expected.code == E_INCOMPLETE
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2))
+    descs = [d for d in descs if d.kind != BAD]
+    expected, got = await bench.run_list(descs, 0x2000, degree)
+    bench.check(expected, got, "missing bad map")
+    assert expected.code == E_INCOMPLETE
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1, 2], (0, 2))
+    expected, got = await bench.run_list(descs, 0x2000, degree)
+    bench.check(expected, got, "map to an unloaded group")
+    assert expected.code == E_INVALID
+    await good_load(bench, degree, [0, 1], (0, 2))
+    expected, got = await bench.run_list([], 0x2000, degree)
+    bench.check(expected, got, "empty list")
+    assert expected.code == OK and expected.tables == 0
+    other = 1 if degree > 1 else 2
+    expected, got = await bench.run_list([], 0x2000, other)
+    bench.check(expected, got, "empty list at another degree")
+    assert expected.code == E_INVALID
+    descs = lay_out([Descriptor(COEF, coef_image(cfg, rng, other, 2), 0, 2, 2)], 0x20000)
+    descs.append(Descriptor(MAP, map_image(cfg, rng, [2, 3]), 0))
+    descs = lay_out(descs, 0x20000)
+    expected, got = await bench.run_list(descs, 0x2000, other)
+    bench.check(expected, got, "new groups and map at another degree")
+    assert expected.code == OK
+
+
+@cocotb.test()
+async def test_quiesced(dut):
+    """Quiesced reload of live groups, a verify-pass error, and LOST in the write pass."""
+    bench = await setup(dut, SEED + 6, latency=True)
+    cfg = bench.cfg
+    rng = bench.rng
+    degree = cfg.max_degree
+    await good_load(bench, degree, [0, 1], (0, 2))
+    descs = lay_out([Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)], 0x20000)
+    expected, got = await bench.run_list(descs, 0x2000, degree)
+    bench.check(expected, got, "live groups refused")
+    assert expected.code == E_LIVE
+    expected, got = await bench.run_list(descs, 0x2000, degree, quiesce=True)
+    bench.check(expected, got, "quiesced reload")
+    assert expected.code == OK and got["holds"] == 1
+    wrong = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
+    wrong.crc = zlib.crc32(wrong.data) ^ 4
+    descs = lay_out([wrong], 0x20000)
+    expected, got = await bench.run_list(descs, 0x2000, degree, quiesce=True)
+    bench.check(expected, got, "quiesced verify error")
+    assert expected.code == E_CRC and got["holds"] == 0
+    # the memory changes between the passes, so the write pass fails its CRC
+    good = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
+    descs = lay_out([good], 0x20000)
+    corrupted = bytearray(good.data)
+    corrupted[16] ^= 0xFF
+    seen = Descriptor(COEF, bytes(corrupted), good.source, 0, 2, crc=zlib.crc32(good.data))
+    seen.degree = degree
+    expected = Outcome(E_LOST, 0, writes=expected_writes(cfg, seen, None), lost=True)
+
+    def flip():
+        bench.ram.write(good.source, bytes(corrupted))
+
+    _, got = await bench.run_list(descs, 0x2000, degree, quiesce=True, on_hold=flip)
+    bench.check(expected, got, "lost")
+    assert got["holds"] == 1
+    for g in (0, 1):
+        bench.model.valid.pop(g, None)
+    bench.calibrated = False
+
+    # a full list is needed again, and the lost groups are invalid until reloaded
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (2, 1))
+    expected, got = await bench.run_list(descs, 0x2000, degree)
+    bench.check(expected, got, "after lost")
+    assert expected.code == E_INVALID

@@ -1,0 +1,761 @@
+// Calibration loader: descriptor list, table checks and writes to the table owners.
+module pmd_cal_loader
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t    CFG           = PMD_CFG_DEFAULT,
+    parameter int unsigned ADDR_W        = 32,
+    parameter int unsigned ID_W          = 4,
+    parameter type         table_write_t = logic
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni for their disable condition only.
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // read master
+    output logic [      ID_W-1:0] m_axi_arid_o,
+    output logic [    ADDR_W-1:0] m_axi_araddr_o,
+    output logic [           7:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    output logic [           3:0] m_axi_arcache_o,
+    output logic [           2:0] m_axi_arprot_o,
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
+    input  logic [      ID_W-1:0] m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o,
+
+    // list request
+    input logic                         start_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Address bits above ADDR_W are ignored.
+    input logic        [          63:0] desc_base_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [           7:0] desc_count_i,
+    input logic        [  DEGREE_W-1:0] degree_i,
+    input logic                         quiesce_i,
+    input pmd_select_t                  active_select_i,
+    input logic        [CFG.GROUPS-1:0] active_mask_i,
+    input logic                         calibrated_i,
+
+    // quiesced list
+    output logic hold_request_o,
+    input  logic hold_granted_i,
+
+    // table writes
+    output logic         table_write_valid_o,
+    output table_write_t table_write_o,
+
+    // list result
+    output logic                             busy_o,
+    output logic                             done_o,
+    output logic                             error_o,
+    output pmd_load_error_e                  error_code_o,
+    output logic            [           7:0] error_index_o,
+    output logic                             lost_o,
+    output pmd_select_t                      tables_o,
+    output logic                             map_mask_valid_o,
+    output logic            [CFG.GROUPS-1:0] map_mask_o
+);
+
+  // SIZES
+  localparam int unsigned GROUPS = CFG.GROUPS;
+  localparam int unsigned MAX_DEGREE = CFG.MAX_DEGREE;
+  localparam int unsigned GROUP_W = group_width(CFG);
+  localparam int unsigned SLOT_W = slot_width(CFG);
+  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
+  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
+  localparam int unsigned AIR_BEATS = air_beats(CFG);
+  localparam int unsigned LANE_SHIFT = $clog2(CFG.LANES);
+  localparam int unsigned WORD_SHIFT = 2;  // 4 bytes a coefficient
+  localparam int unsigned BEAT_SHIFT = 3;  // 8 bytes a beat
+
+  // product by shifts and adds; with a constant factor only adders remain
+  function automatic logic [31:0] scale(logic [31:0] value, int unsigned factor);
+    logic [31:0] result;
+    result = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (factor[i]) begin
+        result = result + (value << i);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned group_bytes(int unsigned degree);
+    return rounds(CFG, degree) << (LANE_SHIFT + WORD_SHIFT);
+  endfunction
+
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int unsigned RATE_BYTES = RATE_SEGMENTS << 4;
+  localparam int unsigned AIR_BYTES = CFG.PIXELS_MAX << (BEAT_SHIFT + AIR_BEATS - 1);
+  localparam int unsigned BAD_BYTES = CFG.PIXELS_MAX >> 3;
+  localparam int unsigned MAP_BYTES = CFG.PIXELS_MAX;
+  localparam int unsigned COEF_BYTES = int'(scale(32'(GROUPS), group_bytes(MAX_DEGREE)));
+  localparam int unsigned MAX_BYTES = max2(
+      max2(RATE_BYTES, AIR_BYTES), max2(max2(BAD_BYTES, MAP_BYTES), COEF_BYTES)
+  );
+  localparam int unsigned BEAT_W = $clog2((MAX_BYTES >> BEAT_SHIFT) + 1);
+  localparam int unsigned DESC_BEATS = 4;
+  localparam int unsigned DESC_SHIFT = 5;  // 32 bytes a descriptor
+
+  // CONTROL STATE
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_DESC_ISSUE,
+    S_DESC_WAIT,
+    S_CHECK,
+    S_DATA,
+    S_CRC,
+    S_END,
+    S_FINAL,
+    S_HOLD,
+    S_DRAIN,
+    S_REPORT
+  } state_e;
+
+  state_e                                       state_q;
+  logic                                         rready_q;
+
+  // list captured at start
+  logic            [  ADDR_W-1:0]               list_base_q;
+  logic            [         7:0]               list_count_q;
+  logic            [DEGREE_W-1:0]               degree_q;
+  logic                                         quiesce_q;
+  logic                                         write_pass_q;
+  logic            [  SLOT_W-1:0]               slot_last_q;  // last even slot of a padded group
+  logic            [  ADDR_W-1:0]               desc_addr_q;
+  logic            [         7:0]               index_q;
+
+  // current descriptor
+  logic            [         2:0]               desc_type_q;
+  logic                                         desc_reserved_q;
+  logic            [         7:0]               desc_first_q;
+  logic            [         7:0]               desc_groups_q;
+  logic            [        31:0]               desc_length_q;
+  logic            [  ADDR_W-1:0]               desc_source_q;
+  logic                                         desc_misaligned_q;
+  logic            [        31:0]               desc_crc_q;
+  logic            [  GROUPS-1:0]               range_q;
+  logic                                         length_ok_q;
+  logic                                         live_q;
+
+  // data stream
+  logic                                         beat_valid_q;
+  logic            [        63:0]               beat_data_q;
+  logic                                         beat_error_q;
+  logic                                         beat_last_q;
+  logic            [  BEAT_W-1:0]               beat_index_q;
+  logic            [  BEAT_W-1:0]               last_index_q;
+  logic            [  SLOT_W-1:0]               slot_q;
+  logic            [ GROUP_W-1:0]               group_q;
+  logic            [        63:0]               air_low_q;
+
+  // results
+  logic            [  GROUPS-1:0]               group_valid_q;
+  logic            [  GROUPS-1:0][DEGREE_W-1:0] group_degree_q;
+  logic            [  GROUPS-1:0]               touched_q;
+  logic            [  GROUPS-1:0]               map_mask_q;
+  pmd_select_t                                  tables_q;
+  logic                                         invalid_q;
+  pmd_load_error_e                              fault_q;
+  logic                                         hold_q;
+  logic                                         done_q;
+  logic                                         error_q;
+  logic                                         lost_q;
+  pmd_load_error_e                              error_code_q;
+  logic            [         7:0]               error_index_q;
+
+  logic                                         table_write_valid_q;
+  table_write_t                                 table_write_q;
+
+  // FETCH ENGINE
+  logic                                         fetch_start;
+  logic            [  ADDR_W-1:0]               fetch_addr;
+  logic            [  BEAT_W-1:0]               fetch_beats;
+  logic                                         fetch_idle;
+  logic                                         burst_done;
+
+  assign burst_done = m_axi_rvalid_i && rready_q && m_axi_rlast_i;
+
+  pmd_cal_fetch #(
+      .ADDR_W     (ADDR_W),
+      .ID_W       (ID_W),
+      .BEAT_W     (BEAT_W),
+      .OUTSTANDING(4)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (fetch_start),
+      .start_addr_i   (fetch_addr),
+      .start_beats_i  (fetch_beats),
+      .stop_i         (state_q == S_DRAIN),
+      .burst_done_i   (burst_done),
+      .idle_o         (fetch_idle),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i)
+  );
+
+  // READ DATA REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q     <= 1'b0;
+      beat_valid_q <= 1'b0;
+      beat_data_q  <= '0;
+      beat_error_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+    end else begin
+      rready_q     <= 1'b1;
+      beat_valid_q <= m_axi_rvalid_i && rready_q;
+      if (m_axi_rvalid_i) begin
+        beat_data_q  <= m_axi_rdata_i;
+        beat_error_q <= m_axi_rresp_i != 2'b00;
+        beat_last_q  <= m_axi_rlast_i;
+      end
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+
+  // DESCRIPTOR CHECKS
+  logic [GROUPS-1:0] group_ones;
+  logic [       8:0] group_end;
+  logic [      31:0] coef_length;
+  logic [      31:0] expected_length;
+  logic              type_error;
+  logic              group_error;
+  logic              writing;
+  logic [SLOT_W-1:0] slot_last;
+
+  assign group_ones = '1;
+  assign group_end  = {1'b0, desc_first_q} + {1'b0, desc_groups_q};
+  assign writing    = !quiesce_q || write_pass_q;
+
+  always_comb begin
+    coef_length = '0;
+    slot_last   = '0;
+    for (int unsigned d = 1; d <= MAX_DEGREE; d++) begin
+      if (32'(degree_q) == d) begin
+        coef_length = scale(32'(desc_groups_q), group_bytes(d));
+      end
+      if (32'(degree_i) == d) begin
+        slot_last = SLOT_W'((rounds(CFG, d) << LANE_SHIFT) - 2);
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (desc_type_q)
+      TABLE_RATE: expected_length = 32'(RATE_BYTES);
+      TABLE_AIR: expected_length = 32'(AIR_BYTES);
+      TABLE_BAD: expected_length = 32'(BAD_BYTES);
+      TABLE_MAP: expected_length = 32'(MAP_BYTES);
+      default: expected_length = coef_length;
+    endcase
+  end
+
+  assign type_error = (desc_type_q > TABLE_COEF) || desc_reserved_q;
+  assign group_error = (desc_type_q == TABLE_COEF) &&
+      ((desc_groups_q == '0) || (group_end > 9'(GROUPS)));
+
+  // Range, length and live flags are registered from the first descriptor beat,
+  // which arrives at least three cycles before the checks read them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_q     <= '0;
+      length_ok_q <= 1'b0;
+      live_q      <= 1'b0;
+    end else begin
+      range_q     <= (group_ones << desc_first_q) & ~(group_ones << group_end);
+      length_ok_q <= desc_length_q == expected_length;
+      live_q      <= (desc_type_q == TABLE_COEF) && !quiesce_q && |(range_q & active_mask_i);
+    end
+  end
+
+  // END-OF-LIST CHECK
+  logic [GROUPS-1:0] usable;
+  logic [GROUPS-1:0] new_mask;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      usable[g] = touched_q[g] || (group_valid_q[g] && group_degree_q[g] == degree_q);
+    end
+  end
+
+  assign new_mask = tables_q.map ? map_mask_q : active_mask_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalid_q <= 1'b0;
+    end else begin
+      invalid_q <= |(new_mask & ~usable);
+    end
+  end
+
+  // BEAT DECODE
+  logic              data_beat;
+  logic              map_entry_error;
+  logic [GROUPS-1:0] map_hits;
+  logic              beat_end;
+
+  assign data_beat = beat_valid_q && (state_q == S_DATA) && !beat_error_q;
+  assign beat_end  = beat_index_q == last_index_q;
+
+  always_comb begin
+    map_entry_error = 1'b0;
+    map_hits        = '0;
+    for (int unsigned b = 0; b < 8; b++) begin
+      if (32'(beat_data_q[8*b+:8]) >= GROUPS) begin
+        map_entry_error = 1'b1;
+      end else begin
+        map_hits = map_hits | (GROUPS'(1) << beat_data_q[8*b+:8]);
+      end
+    end
+  end
+
+  // CRC
+  logic [31:0] crc;
+
+  pmd_crc32 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(state_q == S_CHECK),
+      .valid_i(data_beat),
+      .data_i (beat_data_q),
+      .crc_o  (crc)
+  );
+
+  // SEQUENCE
+  pmd_load_error_e check_fault;
+  logic            check_ok;
+  logic            end_fault;
+
+  always_comb begin
+    check_fault = LOAD_OK;
+    if (type_error) begin
+      check_fault = LOAD_ERR_TYPE;
+    end else if (desc_misaligned_q) begin
+      check_fault = LOAD_ERR_ALIGN;
+    end else if (group_error) begin
+      check_fault = LOAD_ERR_GROUP;
+    end else if (!length_ok_q) begin
+      check_fault = LOAD_ERR_LENGTH;
+    end else if (live_q) begin
+      check_fault = LOAD_ERR_LIVE;
+    end
+  end
+
+  assign check_ok = check_fault == LOAD_OK;
+  assign end_fault = !calibrated_i && !(tables_q.rate && tables_q.air && tables_q.bad && tables_q.map);
+
+  always_comb begin
+    fetch_start = 1'b0;
+    fetch_addr  = desc_addr_q;
+    fetch_beats = BEAT_W'(DESC_BEATS);
+    if (state_q == S_DESC_ISSUE) begin
+      fetch_start = 1'b1;
+    end else if (state_q == S_CHECK && check_ok) begin
+      fetch_start = 1'b1;
+      fetch_addr  = desc_source_q;
+      fetch_beats = desc_length_q[BEAT_SHIFT+:BEAT_W];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= S_IDLE;
+      list_base_q  <= '0;
+      list_count_q <= '0;
+      degree_q     <= '0;
+      quiesce_q    <= 1'b0;
+      write_pass_q <= 1'b0;
+      slot_last_q  <= '0;
+      desc_addr_q  <= '0;
+      index_q      <= '0;
+      fault_q      <= LOAD_OK;
+      hold_q       <= 1'b0;
+      done_q       <= 1'b0;
+      error_q      <= 1'b0;
+      lost_q       <= 1'b0;
+    end else begin
+      done_q  <= 1'b0;
+      error_q <= 1'b0;
+      lost_q  <= 1'b0;
+      if (done_q || error_q) begin
+        hold_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        S_IDLE: begin
+          if (start_i) begin
+            list_base_q  <= desc_base_i[ADDR_W-1:0];
+            list_count_q <= desc_count_i;
+            degree_q     <= degree_i;
+            quiesce_q    <= quiesce_i;
+            write_pass_q <= 1'b0;
+            slot_last_q  <= slot_last;
+            desc_addr_q  <= desc_base_i[ADDR_W-1:0];
+            index_q      <= '0;
+            if (desc_count_i == '0) begin
+              state_q <= S_END;
+            end else if (desc_base_i[DESC_SHIFT-1:0] != '0) begin
+              fault_q <= LOAD_ERR_ALIGN;
+              state_q <= S_REPORT;
+            end else begin
+              state_q <= S_DESC_ISSUE;
+            end
+          end
+        end
+
+        S_DESC_ISSUE: begin
+          state_q <= S_DESC_WAIT;
+        end
+
+        S_DESC_WAIT: begin
+          if (beat_valid_q) begin
+            if (beat_error_q) begin
+              fault_q <= LOAD_ERR_AXI;
+              state_q <= beat_last_q ? S_REPORT : S_DRAIN;
+            end else if (beat_last_q) begin
+              state_q <= S_CHECK;
+            end
+          end
+        end
+
+        S_CHECK: begin
+          if (check_ok) begin
+            state_q <= S_DATA;
+          end else begin
+            fault_q <= check_fault;
+            state_q <= S_REPORT;
+          end
+        end
+
+        S_DATA: begin
+          if (beat_valid_q) begin
+            if (beat_error_q) begin
+              fault_q <= LOAD_ERR_AXI;
+              state_q <= S_DRAIN;
+            end else if (desc_type_q == TABLE_MAP && map_entry_error) begin
+              fault_q <= LOAD_ERR_MAP_ENTRY;
+              state_q <= S_DRAIN;
+            end else if (beat_end) begin
+              state_q <= S_CRC;
+            end
+          end
+        end
+
+        S_CRC: begin
+          if (crc != desc_crc_q) begin
+            fault_q <= LOAD_ERR_CRC;
+            state_q <= S_REPORT;
+          end else if (index_q == list_count_q - 1'b1) begin
+            index_q <= list_count_q;
+            state_q <= S_END;
+          end else begin
+            index_q     <= index_q + 1'b1;
+            desc_addr_q <= desc_addr_q + ADDR_W'(32'd1 << DESC_SHIFT);
+            state_q     <= S_DESC_ISSUE;
+          end
+        end
+
+        // invalid_q needs one cycle after the last valid-bit update
+        S_END: begin
+          index_q <= list_count_q;
+          state_q <= S_FINAL;
+        end
+
+        S_FINAL: begin
+          if (end_fault) begin
+            fault_q <= LOAD_ERR_INCOMPLETE;
+            state_q <= S_REPORT;
+          end else if (invalid_q) begin
+            fault_q <= LOAD_ERR_INVALID;
+            state_q <= S_REPORT;
+          end else if (quiesce_q && !write_pass_q) begin
+            hold_q  <= 1'b1;
+            state_q <= S_HOLD;
+          end else begin
+            done_q  <= 1'b1;
+            state_q <= S_IDLE;
+          end
+        end
+
+        S_HOLD: begin
+          if (hold_granted_i) begin
+            write_pass_q <= 1'b1;
+            desc_addr_q  <= list_base_q;
+            index_q      <= '0;
+            state_q      <= (list_count_q == '0) ? S_END : S_DESC_ISSUE;
+          end
+        end
+
+        S_DRAIN: begin
+          if (fetch_idle) begin
+            state_q <= S_REPORT;
+          end
+        end
+
+        S_REPORT: begin
+          error_q <= 1'b1;
+          lost_q  <= quiesce_q && write_pass_q;
+          state_q <= S_IDLE;
+        end
+
+        default: begin
+          state_q <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // DESCRIPTOR CAPTURE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_type_q       <= '0;
+      desc_reserved_q   <= 1'b0;
+      desc_first_q      <= '0;
+      desc_groups_q     <= '0;
+      desc_length_q     <= '0;
+      desc_source_q     <= '0;
+      desc_misaligned_q <= 1'b0;
+      desc_crc_q        <= '0;
+    end else if (beat_valid_q && state_q == S_DESC_WAIT) begin
+      unique case (beat_index_q[1:0])
+        2'd0: begin
+          desc_type_q     <= beat_data_q[2:0];
+          desc_reserved_q <= (beat_data_q[7:3] != '0) || (beat_data_q[31:24] != '0);
+          desc_first_q    <= beat_data_q[15:8];
+          desc_groups_q   <= beat_data_q[23:16];
+          desc_length_q   <= beat_data_q[63:32];
+        end
+        2'd1: begin
+          desc_source_q     <= beat_data_q[ADDR_W-1:0];
+          desc_misaligned_q <= beat_data_q[2:0] != '0;
+        end
+        2'd2: begin
+          desc_crc_q <= beat_data_q[31:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // STREAM POSITION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_index_q <= '0;
+      last_index_q <= '0;
+      slot_q       <= '0;
+      group_q      <= '0;
+      air_low_q    <= '0;
+    end else begin
+      if (state_q == S_DESC_ISSUE || state_q == S_CHECK) begin
+        beat_index_q <= '0;
+        slot_q       <= '0;
+        group_q      <= GROUP_W'(desc_first_q);
+        last_index_q <= desc_length_q[BEAT_SHIFT+:BEAT_W] - 1'b1;
+      end else if (beat_valid_q) begin
+        beat_index_q <= beat_index_q + 1'b1;
+        if (slot_q == slot_last_q) begin
+          slot_q  <= '0;
+          group_q <= group_q + 1'b1;
+        end else begin
+          slot_q <= slot_q + SLOT_W'(2);
+        end
+      end
+      if (data_beat && !beat_index_q[0]) begin
+        air_low_q <= beat_data_q;
+      end
+    end
+  end
+
+  // TABLE WRITE BUS
+  logic                    sink_write;
+  logic [TABLE_ADDR_W-1:0] sink_addr;
+  logic [TABLE_DATA_W-1:0] sink_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Bins above BINS in the second beat of an air entry are ignored.
+  logic [           127:0] air_pair;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign air_pair = {beat_data_q, air_low_q};
+
+  always_comb begin
+    sink_write = data_beat && writing && !(desc_type_q == TABLE_MAP && map_entry_error);
+    sink_addr  = TABLE_ADDR_W'(beat_index_q);
+    sink_data  = TABLE_DATA_W'(beat_data_q);
+    unique case (desc_type_q)
+      TABLE_AIR: begin
+        if (AIR_BEATS > 1) begin
+          sink_write = sink_write && beat_index_q[0];
+          sink_addr  = TABLE_ADDR_W'(beat_index_q >> 1);
+          sink_data  = air_pair[TABLE_DATA_W-1:0];
+        end
+      end
+      TABLE_COEF: begin
+        sink_addr = TABLE_ADDR_W'({slot_q, group_q});
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_write_valid_q <= 1'b0;
+      table_write_q       <= '0;
+    end else begin
+      table_write_valid_q <= sink_write;
+      if (sink_write) begin
+        table_write_q.table_id <= pmd_table_e'(desc_type_q);
+        table_write_q.addr     <= sink_addr;
+        table_write_q.data     <= sink_data;
+        unique case (desc_type_q)
+          TABLE_RATE: table_write_q.copy <= !active_select_i.rate;
+          TABLE_AIR: table_write_q.copy <= !active_select_i.air;
+          TABLE_BAD: table_write_q.copy <= !active_select_i.bad;
+          TABLE_MAP: table_write_q.copy <= !active_select_i.map;
+          default: table_write_q.copy <= 1'b0;
+        endcase
+      end
+    end
+  end
+
+  assign table_write_valid_o = table_write_valid_q;
+  assign table_write_o       = table_write_q;
+
+  // GROUPS, TABLES AND MAP MASK
+  logic list_start;
+  logic crc_good;
+
+  assign list_start = (state_q == S_IDLE && start_i) || (state_q == S_HOLD && hold_granted_i);
+  assign crc_good   = (state_q == S_CRC) && (crc == desc_crc_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q  <= '0;
+      group_degree_q <= '0;
+      touched_q      <= '0;
+      map_mask_q     <= '0;
+      tables_q       <= '0;
+    end else begin
+      if (list_start) begin
+        touched_q <= '0;
+        tables_q  <= '0;
+      end
+
+      if (state_q == S_CHECK && check_ok) begin
+        if (desc_type_q == TABLE_COEF && writing) begin
+          group_valid_q <= group_valid_q & ~range_q;
+        end
+        if (desc_type_q == TABLE_MAP) begin
+          map_mask_q <= '0;
+        end
+      end
+
+      if (data_beat && desc_type_q == TABLE_MAP) begin
+        map_mask_q <= map_mask_q | map_hits;
+      end
+
+      if (crc_good) begin
+        unique case (desc_type_q)
+          TABLE_RATE: tables_q.rate <= 1'b1;
+          TABLE_AIR:  tables_q.air <= 1'b1;
+          TABLE_BAD:  tables_q.bad <= 1'b1;
+          TABLE_MAP:  tables_q.map <= 1'b1;
+          default: begin
+            touched_q <= touched_q | range_q;
+            if (writing) begin
+              group_valid_q <= group_valid_q | range_q;
+              for (int unsigned g = 0; g < GROUPS; g++) begin
+                if (range_q[g]) begin
+                  group_degree_q[g] <= degree_q;
+                end
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // RESULT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_code_q  <= LOAD_OK;
+      error_index_q <= '0;
+    end else if (state_q == S_REPORT) begin
+      error_code_q  <= (quiesce_q && write_pass_q) ? LOAD_ERR_LOST : fault_q;
+      error_index_q <= index_q;
+    end else if (done_q) begin
+      error_code_q  <= LOAD_OK;
+      error_index_q <= '0;
+    end
+  end
+
+  assign busy_o           = (state_q != S_IDLE) || done_q || error_q;
+  assign done_o           = done_q;
+  assign error_o          = error_q;
+  assign lost_o           = lost_q;
+  assign error_code_o     = error_code_q;
+  assign error_index_o    = error_index_q;
+  assign hold_request_o   = hold_q;
+  assign tables_o         = tables_q;
+  assign map_mask_valid_o = tables_q.map;
+  assign map_mask_o       = map_mask_q;
+
+  // ASSERTIONS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE && !done_q);
+
+  a_rready_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rready_q |=> m_axi_rready_o);
+
+  a_rid_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid_i |-> m_axi_rid_i == '0);
+
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_q |-> state_q inside {S_DESC_WAIT, S_DATA, S_DRAIN});
+
+  a_active_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o && $past(
+      busy_o
+  ) |-> $stable(
+      active_select_i
+  ) && $stable(
+      active_mask_i
+  ));
+
+  a_no_write_in_verify :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sink_write |-> writing);
+
+  a_coef_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sink_write && desc_type_q == TABLE_COEF |-> range_q[group_q]);
+
+  a_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && error_q));
+
+  a_hold_until_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q && (done_q || error_q) |-> hold_request_o);
+
+endmodule
