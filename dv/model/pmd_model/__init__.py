@@ -47,3 +47,9 @@ list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
 :mod:`pmd_model.loader`.
 """
+
+from .arith import log_l, log_q412  # noqa: F401
+from .block import Model, ModelError, OutBeat, RegRead  # noqa: F401
+from .config import Config  # noqa: F401
+from .loader import EpochRecord, ListResult, Params  # noqa: F401
+from .memory import Memory  # noqa: F401

@@ -1,0 +1,212 @@
+"""Calibration sets: rate tables, air references, maps and fitted coefficients."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from pmd_model import arith
+from pmd_model.arith import postorder
+
+from . import physics
+from .images import AIR, BAD, COEF, MAP, RATE, ListBuilder, air_image, bad_image, coef_image
+from .images import map_image, rate_image
+
+COEF_LIMIT = (1 << 23) - 1
+Q420 = 1 << 20
+
+
+# RATE TABLE
+def rate_table(rate_shift, tau, paralyzable=False):
+    """32 segments (g0, g1, g2) in Q4.20 of the dead-time gain over the measured total."""
+    table = []
+    width = 1 << rate_shift
+    f = np.linspace(0.0, 1.0, 33)
+    basis = np.stack([np.ones_like(f), f, f * f], axis=1)
+    for segment in range(32):
+        gain = physics.dead_time_gain((segment + f) * width, tau, paralyzable)
+        coefficients, *_ = np.linalg.lstsq(basis, gain, rcond=None)
+        table.append(tuple(int(np.clip(np.rint(c * Q420), -COEF_LIMIT - 1, COEF_LIMIT))
+                           for c in coefficients))
+    return table
+
+
+# COEFFICIENT FIT
+def monomials(bins, degree, u):
+    """Design matrix over u (samples, bins): one column a post-order node."""
+    u = np.asarray(u, dtype=np.float64)
+    columns = []
+    for node in postorder(bins, degree):
+        column = np.ones(u.shape[0])
+        for j in node:
+            column = column * u[:, j]
+        columns.append(column)
+    return np.stack(columns, axis=1)
+
+
+def partial_sum_bound(bins, degree, values, u_max=1.0):
+    """Largest |a| and |result| that the Horner recurrence can reach for u in [0, u_max]."""
+    children = {}
+    worst = 0.0
+    for p, node in enumerate(postorder(bins, degree)):
+        bound = abs(values[p]) + u_max * children.pop(node, 0.0)
+        worst = max(worst, bound)
+        if node:
+            children[node[:-1]] = children.get(node[:-1], 0.0) + bound
+    return worst
+
+
+def choose_out_shift(bins, degree, fitted, u_max=1.0, maximum=15):
+    """Largest OUT_SHIFT (<= maximum) whose scaled coefficients keep every partial sum in 24 bits."""
+    for shift in range(maximum, -1, -1):
+        scaled = np.rint(np.asarray(fitted) * (1 << shift))
+        if partial_sum_bound(bins, degree, scaled, u_max) <= COEF_LIMIT:
+            return shift
+    raise ValueError("coefficients do not fit in 24 bits at any OUT_SHIFT")
+
+
+def fit_coefficients(cfg, degree, x, targets, out_shift=None, ridge=1e-9):
+    """Least-squares fit of targets (samples, MATERIALS) on monomials of u = x / 2^16.
+
+    x: Q4.12 line integrals as the block computes them (samples, BINS).  OUT_SHIFT is
+    chosen so that no partial sum saturates for u up to 1.25 times the largest fitted u.
+    Returns (slot values of the group, OUT_SHIFT per material).
+    """
+    u = np.asarray(x) / 65536.0
+    u_max = min(1.0, 1.25 * float(u.max()))
+    design = monomials(cfg.BINS, degree, u)
+    gram = design.T @ design + ridge * np.eye(design.shape[1]) * np.trace(design.T @ design)
+    slots = [0] * cfg.slots(degree)
+    shifts = []
+    for m in range(cfg.MATERIALS):
+        fitted = np.linalg.solve(gram, design.T @ targets[:, m])
+        shift = choose_out_shift(cfg.BINS, degree, fitted, u_max) if out_shift is None else out_shift[m]
+        shifts.append(shift)
+        for p, value in enumerate(np.rint(fitted * (1 << shift))):
+            slots[cfg.slot_groups * p + m] = int(np.clip(value, -COEF_LIMIT - 1, COEF_LIMIT))
+    return slots, shifts
+
+
+# FRONT END OF THE BLOCK
+def front_end(counts, air, rate, rate_shift, flux=1, flux_ref=1, starve_min=1, sat_level=0xFFFF):
+    """x values of pixels (samples, BINS) through the model's own arithmetic."""
+    norm = arith.flux_norm(flux, flux_ref)
+    out = []
+    for row in counts:
+        corrected, starved, _ = arith.rate_correct([int(c) for c in row], rate, rate_shift,
+                                                   starve_min, sat_level)
+        out.append([arith.line_integral(a, k, norm, s) for a, k, s in zip(air, corrected, starved)])
+    return np.asarray(out, dtype=np.int64)
+
+
+@dataclass
+class Calibration:
+    """One calibration set of the block, in table form."""
+
+    cfg: object
+    degree: int
+    rate_shift: int
+    rate: list
+    air: list
+    bad: list
+    groups: list
+    coefficients: dict
+    out_shift: list
+    flux_ref: int
+    i0: np.ndarray = None
+    tau: float = 0.0
+    units: list = field(default_factory=list)
+
+    def params(self):
+        """Register values of the staging parameters for this set."""
+        return {"degree": self.degree, "flux_ref": self.flux_ref, "rate_shift": self.rate_shift,
+                "out_shift": list(self.out_shift)}
+
+    def images(self):
+        cfg = self.cfg
+        return {RATE: rate_image(self.rate), AIR: air_image(cfg, self.air),
+                BAD: bad_image(cfg, self.bad), MAP: map_image(cfg, self.groups)}
+
+    def coef_image(self, first, count):
+        return coef_image(self.cfg, self.degree, self.coefficients, first, count)
+
+    def place(self, memory, desc_base, data_base, tables=(RATE, AIR, BAD, MAP), coef_groups=None):
+        """Write a full list (the named tables, then one COEF descriptor a run of groups)."""
+        builder = ListBuilder(memory, desc_base, data_base)
+        images = self.images()
+        for kind in tables:
+            builder.add(kind, images[kind])
+        used = sorted(set(self.groups)) if coef_groups is None else sorted(coef_groups)
+        for first, count in _runs(used):
+            builder.add(COEF, self.coef_image(first, count), first, count)
+        return builder
+
+    def pixel_counts(self, rng, pixel, thickness, flux=None):
+        """Measured counts of one pixel behind basis line integrals (samples, MATERIALS)."""
+        scale = 1.0 if flux is None else flux / self.flux_ref
+        transmission = physics.bin_transmission(self.cfg.BINS, self.cfg.MATERIALS, thickness,
+                                                shift=_edge_shift(self.groups[pixel]))
+        return physics.measured_counts(rng, self.i0[pixel] * scale * transmission, self.tau)
+
+
+def _runs(groups):
+    runs = []
+    for g in groups:
+        if runs and runs[-1][0] + runs[-1][1] == g:
+            runs[-1][1] += 1
+        else:
+            runs.append([g, 1])
+    return [tuple(r) for r in runs]
+
+
+def make_calibration(cfg, degree=None, group_count=4, seed=1, rate_shift=12, flux_ref=100000,
+                     i0=None, bad_fraction=0.01, tau=2.0e-6, paralyzable=False, bad=None,
+                     min_count=64, frames=8, ridge=1e-7):
+    """A complete synthetic calibration set for any build.
+
+    Every group is fitted on its own step-wedge scan (each group sees its bin edges shifted
+    by up to 2 %), `frames` noisy frames a step, with Poisson noise from a generator seeded
+    with `seed`.  Targets are material line integrals in units of 1/1000 (water 0..20 gives
+    0..20000).  One OUT_SHIFT a material serves every group.
+    """
+    degree = cfg.MAX_DEGREE if degree is None else degree
+    rng = np.random.default_rng(seed)
+    rate = rate_table(rate_shift, tau, paralyzable)
+    i0 = min(30000.0, 120000.0 / cfg.BINS) if i0 is None else i0
+
+    # per-pixel open-beam counts and their Q4.12 log references
+    pixel_gain = rng.uniform(0.9, 1.1, size=(cfg.PIXELS_MAX, 1))
+    i0_pixels = i0 * pixel_gain * np.ones((1, cfg.BINS))
+    air = np.rint(np.log(i0_pixels) * 4096).astype(np.int64).tolist()
+
+    if bad is None:
+        bad = (rng.random(cfg.PIXELS_MAX) < bad_fraction).tolist()
+    group_count = max(1, min(group_count, cfg.GROUPS))
+    used = sorted(rng.choice(cfg.GROUPS, size=group_count, replace=False).tolist())
+    band = max(1, cfg.PIXELS_MAX // group_count)
+    groups = [used[min(p // band, group_count - 1)] for p in range(cfg.PIXELS_MAX)]
+
+    # one fit a group, each on a wedge scan of a pixel of that group
+    wedge = np.repeat(physics.step_wedge(cfg.MATERIALS), frames, axis=0)
+    targets = wedge * 1000.0
+    fits = {}
+    for g in used:
+        pixel = groups.index(g)
+        transmission = physics.bin_transmission(cfg.BINS, cfg.MATERIALS, wedge, shift=_edge_shift(g))
+        counts = physics.measured_counts(rng, i0_pixels[pixel] * transmission, tau, paralyzable)
+        x = front_end(counts, air[pixel], rate, rate_shift)
+        # starved and nearly starved samples say little about the curve
+        keep = (counts >= min_count).all(axis=1)
+        fits[g] = (x[keep], targets[keep])
+    shifts = None
+    for g in used:
+        _, group_shifts = fit_coefficients(cfg, degree, *fits[g], ridge=ridge)
+        shifts = group_shifts if shifts is None else [min(a, b) for a, b in zip(shifts, group_shifts)]
+    coefficients = {g: fit_coefficients(cfg, degree, *fits[g], shifts, ridge=ridge)[0] for g in used}
+
+    return Calibration(cfg=cfg, degree=degree, rate_shift=rate_shift, rate=rate, air=air, bad=bad,
+                       groups=groups, coefficients=coefficients, out_shift=shifts, flux_ref=flux_ref,
+                       i0=i0_pixels, tau=tau, units=[1000.0] * cfg.MATERIALS)
+
+
+def _edge_shift(group):
+    return 1.0 + 0.01 * (group % 5 - 2)

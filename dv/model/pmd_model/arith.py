@@ -1,0 +1,262 @@
+"""Bit-exact arithmetic steps of the datapath, one function a step."""
+
+from decimal import Decimal, getcontext, ROUND_HALF_UP
+from functools import lru_cache
+
+# ENCODINGS
+FLAG_STARVED = 0
+FLAG_SATURATED = 1
+FLAG_REPLACED = 2
+FLAG_UNREPLACEABLE = 3
+FLAG_RANGE = 4
+FLAG_PADDED = 5
+FLAG_CLIPPED = 6
+FLAG_QUALITY_MASK = 0x5F
+PAD_FLAGS = 1 << FLAG_PADDED
+
+SUM_TRUNCATED = 0
+SUM_OVERLONG = 1
+SUM_SEQ_GAP = 2
+SUM_FLUX_FAULT = 3
+SUM_NEW_CALIBRATION = 4
+SUM_PIXEL_FLAGS = 5
+
+
+# ROUNDING AND CLAMPS
+def rnd(value, shift):
+    """rnd(v, s) = floor((v + 2^(s-1)) / 2^s), rnd(v, 0) = v."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    """Clamp to the signed width-bit range."""
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    return high if value > high else low if value < low else value
+
+
+def usat(value, width):
+    """Clamp to [0, 2^width - 1]."""
+    high = (1 << width) - 1
+    return high if value > high else 0 if value < 0 else value
+
+
+def sign_extend(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def mul_24x17(signed24, unsigned16):
+    """The one multiplier shape: signed 24 bits by unsigned 16 zero-extended to 17."""
+    assert -(1 << 23) <= signed24 < (1 << 23), signed24
+    assert 0 <= unsigned16 < (1 << 16), unsigned16
+    return signed24 * unsigned16
+
+
+# COUNT-RATE CORRECTION
+def rate_gain(segment_table, total, rate_shift):
+    """Gain (Q4.20, signed 24) for a pixel total, from 32 segments of (g0, g1, g2)."""
+    segment = total >> rate_shift
+    if segment > 31:
+        segment = 31
+        dx = (1 << rate_shift) - 1
+    else:
+        dx = total & ((1 << rate_shift) - 1)
+    dxf = (dx << (16 - rate_shift)) & 0xFFFF
+    g0, g1, g2 = segment_table[segment]
+    t1 = sat(g1 + rnd(mul_24x17(g2, dxf), 16), 24)
+    return sat(g0 + rnd(mul_24x17(t1, dxf), 16), 24)
+
+
+def rate_correct(counts, segment_table, rate_shift, starve_min, sat_level):
+    """Corrected counts (20 bits), starved mask and saturated mask of one pixel."""
+    gain = rate_gain(segment_table, sum(counts), rate_shift)
+    corrected = [usat(rnd(mul_24x17(gain, c), 20), 20) for c in counts]
+    starved = [c < starve_min or k == 0 for c, k in zip(counts, corrected)]
+    saturated = [c >= sat_level for c in counts]
+    return corrected, starved, saturated
+
+
+# LOGARITHM
+def _round_half_up(value):
+    return int(value.quantize(Decimal(1), rounding=ROUND_HALF_UP))
+
+
+@lru_cache(maxsize=None)
+def log_tables():
+    """(T, D, E): T has 257 entries, D and the mantissa table 256, E 32."""
+    getcontext().prec = 60
+    scale = Decimal(1 << 20)
+    t = [_round_half_up((1 + Decimal(i) / 256).ln() * scale) for i in range(257)]
+    d = [t[i + 1] - t[i] for i in range(256)]
+    ln2 = Decimal(2).ln()
+    e = [_round_half_up(k * ln2 * scale) for k in range(32)]
+    return tuple(t), tuple(d), tuple(e)
+
+
+def log_l(n):
+    """L(n), unsigned Q5.20, for 1 <= n < 2^32."""
+    assert 1 <= n < (1 << 32), n
+    t, d, e_table = log_tables()
+    e = n.bit_length() - 1
+    m = (n << (31 - e)) & 0xFFFFFFFF
+    i = (m >> 23) & 0xFF
+    r = (m >> 7) & 0xFFFF
+    return e_table[e] + t[i] + rnd(mul_24x17(d[i], r), 16)
+
+
+def log_q412(n):
+    """The log unit's Q4.12 result rnd(L(n), 8)."""
+    return rnd(log_l(n), 8)
+
+
+def log_q412_array(n):
+    """log_q412 over a NumPy array of counts (1 <= n < 2^32)."""
+    import numpy as np
+
+    t, d, e_table = (np.asarray(v, dtype=np.int64) for v in log_tables())
+    n = np.asarray(n, dtype=np.int64)
+    e = np.floor(np.log2(n.astype(np.float64))).astype(np.int64)
+    # float log2 can land one off at a power of two, so fix e exactly
+    e = np.where((np.int64(1) << e) > n, e - 1, e)
+    e = np.where((np.int64(1) << (e + 1)) <= n, e + 1, e)
+    m = (n << (31 - e)) & 0xFFFFFFFF
+    i = (m >> 23) & 0xFF
+    r = (m >> 7) & 0xFFFF
+    interp = (d[i] * r + (1 << 15)) >> 16
+    return (e_table[e] + t[i] + interp + (1 << 7)) >> 8
+
+
+# NORMALIZATION
+def flux_norm(flux, flux_ref):
+    """N = L(max(flux, 1)) - L(FLUX_REF), signed Q5.20."""
+    return log_l(max(flux, 1)) - log_l(flux_ref)
+
+
+def line_integral(air, corrected, norm, starved):
+    """x_b = usat16(rnd((air << 8) - L(corrected) + N, 8)); a starved bin is 0xFFFF."""
+    if starved:
+        return 0xFFFF
+    return usat(rnd((air << 8) - log_l(corrected) + norm, 8), 16)
+
+
+# BAD-PIXEL REPLACEMENT
+def replace_value(own, left, right):
+    """Values and flag of one bad pixel from its candidates (None where there is none)."""
+    if left is not None and right is not None:
+        return [(a + b + 1) >> 1 for a, b in zip(left, right)], 1 << FLAG_REPLACED
+    if left is not None or right is not None:
+        return list(left if left is not None else right), 1 << FLAG_REPLACED
+    return list(own), 1 << FLAG_UNREPLACEABLE
+
+
+def replace_row(values, bad, padded):
+    """Replace the bad pixels of one row.
+
+    values: per pixel a list of BINS x values; bad, padded: per pixel booleans.
+    Returns (values, flags) where flags holds REPLACED / UNREPLACEABLE bits.
+    """
+    out = [list(v) for v in values]
+    flags = [0] * len(values)
+    left = None
+    for p, value in enumerate(values):
+        if padded[p]:
+            continue
+        if not bad[p]:
+            left = value
+            continue
+        right = None
+        if p + 1 < len(values) and not bad[p + 1] and not padded[p + 1]:
+            right = values[p + 1]
+        out[p], flags[p] = replace_value(value, left, right)
+    return out, flags
+
+
+# HORNER SCHEDULE
+@lru_cache(maxsize=None)
+def postorder(bins, degree):
+    """Monomial tree nodes (sorted index tuples) in post-order; the root () is last."""
+    order = []
+
+    def visit(node):
+        if len(node) < degree:
+            start = node[-1] if node else 0
+            for j in range(start, bins):
+                visit(node + (j,))
+        order.append(node)
+
+    visit(())
+    return tuple(order)
+
+
+def slot_schedule(cfg, degree):
+    """Slots in issue order: (slot, post-order index, material, node)."""
+    schedule = []
+    for p, node in enumerate(postorder(cfg.BINS, degree)):
+        for m in range(cfg.slot_groups):
+            schedule.append((cfg.slot_groups * p + m, p, m, node))
+    return schedule
+
+
+def horner(cfg, degree, coefficients, x):
+    """Lane evaluation of one pixel.
+
+    coefficients: signed 24-bit values indexed by slot; x: BINS unsigned 16-bit values.
+    Returns (results, range_flag): MATERIALS signed 32-bit results.
+    """
+    g = cfg.slot_groups
+    stack = [[0] * (degree + 2) for _ in range(g)]
+    results = [0] * g
+    range_flags = [False] * g
+    for slot, _, m, node in slot_schedule(cfg, degree):
+        c = coefficients[slot]
+        k = len(node)
+        if k == 0:
+            total = stack[m][1] + c
+            results[m] = sat(total, 32)
+            range_flags[m] |= results[m] != total
+            stack[m][1] = 0
+            continue
+        a_full = stack[m][k + 1] + c
+        a = sat(a_full, 24)
+        range_flags[m] |= a != a_full
+        s_full = stack[m][k] + rnd(mul_24x17(a, x[node[-1]]), 16)
+        stack[m][k] = sat(s_full, 32)
+        range_flags[m] |= stack[m][k] != s_full
+        stack[m][k + 1] = 0
+    return results[: cfg.MATERIALS], any(range_flags[: cfg.MATERIALS])
+
+
+def horner_float(cfg, degree, coefficients, x):
+    """Float64 value of sum_v c_v * prod(u) on u = x / 2^16, per material."""
+    g = cfg.slot_groups
+    u = [v / 65536.0 for v in x]
+    values = [0.0] * cfg.MATERIALS
+    for p, node in enumerate(postorder(cfg.BINS, degree)):
+        term = 1.0
+        for j in node:
+            term *= u[j]
+        for m in range(cfg.MATERIALS):
+            values[m] += coefficients[g * p + m] * term
+    return values
+
+
+# OUTPUT
+def output_round(result, out_shift):
+    """(sat16(rnd(result, OUT_SHIFT)), clipped)."""
+    value = rnd(result, out_shift)
+    out = sat(value, 16)
+    return out, out != value
+
+
+def pack_pixel(cfg, materials, flags):
+    word = 0
+    for m, value in enumerate(materials):
+        word |= (value & 0xFFFF) << (16 * m)
+    return word | ((flags & 0xFF) << (16 * cfg.MATERIALS))
+
+
+def pack_trailer(view, received, summary):
+    return (view & 0xFFFFFFFF) | ((received & 0xFFFF) << 32) | ((summary & 0xFF) << 48)

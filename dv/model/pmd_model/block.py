@@ -1,0 +1,630 @@
+"""Transaction-level model of the whole block, driven by port-level events."""
+
+from collections import deque
+from dataclasses import dataclass, field
+from typing import NamedTuple
+
+from . import arith
+from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
+                    FLAG_STARVED, PAD_FLAGS, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION, SUM_OVERLONG,
+                    SUM_PIXEL_FLAGS, SUM_SEQ_GAP, SUM_TRUNCATED)
+from .config import Config
+from .loader import (ERR_LOST, MAP, OK, EpochRecord, ListResult, Params, Tables, next_record,
+                     run_list)
+
+# INTERRUPT BITS
+IRQ_LOAD_DONE = 0
+IRQ_LOAD_ERROR = 1
+IRQ_COMMIT_DONE = 2
+IRQ_TRUNCATED = 3
+IRQ_OVERLONG = 4
+IRQ_ORPHAN = 5
+IRQ_SEQ_GAP = 6
+IRQ_FLUX_FAULT = 7
+
+# REGISTER OFFSETS
+REG_ID = 0x000
+REG_BUILD0 = 0x004
+REG_BUILD1 = 0x008
+REG_CTRL = 0x010
+REG_STATUS = 0x014
+REG_IRQ_STATUS = 0x018
+REG_IRQ_ENABLE = 0x01C
+REG_PIXELS_PER_VIEW = 0x020
+REG_ROW_PIXELS = 0x024
+REG_VIEW_CLOSE_TIMEOUT = 0x028
+REG_DEGREE = 0x040
+REG_FLUX_REF = 0x044
+REG_STARVE_MIN = 0x048
+REG_SAT_LEVEL = 0x04C
+REG_RATE_SHIFT = 0x050
+REG_X_MAX = 0x054
+REG_OUT_SHIFT = 0x060
+REG_ACTIVE_DEGREE = 0x080
+REG_DESC_BASE_LO = 0x100
+REG_DESC_BASE_HI = 0x104
+REG_DESC_COUNT = 0x108
+REG_LOAD_CTRL = 0x10C
+REG_LOAD_STATUS = 0x110
+REG_VIEW_COUNT = 0x200
+REG_ORPHAN_COUNT = 0x204
+REG_CUT_COUNT = 0x208
+REG_GAP_COUNT = 0x20C
+REG_TRUNC_COUNT = 0x210
+REG_PIXEL_COUNT = 0x214
+REG_STAT_VIEW = 0x300
+REG_STAT_SUMMARY = 0x304
+REG_STAT_FLAG_COUNT = 0x310
+REG_STAT_MIN = 0x340
+REG_STAT_MAX = 0x360
+
+ID_VALUE = 0x504D4401
+WORD = 0xFFFFFFFF
+STATUS_PREDICTED = 0x0F  # HOLD depends on when the verify pass ends
+LOAD_STATUS_PREDICTED = 0x00FF0F00  # BUSY, PENDING and HOLDING depend on loader timing
+
+
+class ModelError(Exception):
+    """The block did something that the specification does not allow."""
+
+
+class OutBeat(NamedTuple):
+    tdata: int
+    tlast: bool
+    info: dict  # what the beat is: kind, view, index, x, group, results, epoch
+
+
+class RegRead(NamedTuple):
+    data: int
+    mask: int  # bits that the model predicts
+    pslverr: bool
+
+
+@dataclass
+class _Pixel:
+    index: int
+    padded: bool
+    bad: bool = False
+    row_end: bool = False
+    x: list = None
+    flags: int = 0
+    left: list = None
+
+
+@dataclass
+class _View:
+    number: int
+    ppv: int
+    row_pixels: int
+    epoch: int
+    record: EpochRecord
+    summary: int = 0
+    flux: int = 1
+    norm: int = 0
+    received: int = 0
+    accepted: int = 0
+    pixel_flags: int = 0
+    row_left: list = None
+    waiting: _Pixel = None
+    open: bool = True
+    flux_pending: bool = False
+    extra: dict = field(default_factory=dict)
+
+    @property
+    def active(self):
+        return self.flux_pending or self.accepted < self.ppv
+
+
+class Model:
+    """Reference model of pmd_top; see the package docstring for its use.
+
+    read(addr, length) -> bytes reads the calibration memory as the block's AXI master
+    would; resp_error(addr) -> bool marks 8-byte beats answered with an error response.
+    With strict set, a rule broken by the block raises ModelError at once; either way
+    it is recorded in ``errors``.
+    """
+
+    def __init__(self, cfg=None, read=None, resp_error=None, addr_w=32, strict=True):
+        self.cfg = cfg or Config()
+        self.read = read or (lambda addr, length: bytes(length))
+        self.resp_error = resp_error or (lambda addr: False)
+        self.addr_w = addr_w
+        self.strict = strict
+        self.tables = Tables(self.cfg)
+        self.errors = []
+        self.reset()
+
+    # RESET
+    def reset(self):
+        """rst_ni pulse: every control state clears, memory contents stay."""
+        cfg = self.cfg
+        self.regs = {
+            REG_CTRL: 0, REG_IRQ_ENABLE: 0, REG_PIXELS_PER_VIEW: cfg.PIXELS_MAX,
+            REG_ROW_PIXELS: min(64, cfg.PIXELS_MAX), REG_VIEW_CLOSE_TIMEOUT: 0x010000,
+            REG_DEGREE: 1, REG_FLUX_REF: 1, REG_STARVE_MIN: 1, REG_SAT_LEVEL: 0xFFFF,
+            REG_RATE_SHIFT: 12, REG_X_MAX: 0xFFFF, REG_DESC_BASE_LO: 0, REG_DESC_BASE_HI: 0,
+            REG_DESC_COUNT: 0, REG_LOAD_CTRL: 0,
+        }
+        for m in range(cfg.MATERIALS):
+            self.regs[REG_OUT_SHIFT + 4 * m] = 8
+        self.irq_status = 0
+        self.counters = {r: 0 for r in (REG_VIEW_COUNT, REG_ORPHAN_COUNT, REG_CUT_COUNT,
+                                         REG_GAP_COUNT, REG_TRUNC_COUNT, REG_PIXEL_COUNT)}
+        self.stat = {"view": 0, "summary": 0, "flags": [0] * 7,
+                     "min": [0] * cfg.MATERIALS, "max": [0] * cfg.MATERIALS}
+        self._accumulators_restart()
+
+        # epochs and loader
+        self.epoch = 0
+        self.records = [EpochRecord(), EpochRecord()]
+        self.calibrated = False
+        self.tables.clear_valid()
+        self.request = False
+        self.pending = None  # record of a list that ended well and waits to commit
+        self.quiesce = None  # captured quiesced list between its verify and write passes
+        self.list_ended = False
+        self.commit_deferred = False
+        self.load_result = ListResult()
+        self.lists = []  # (quiesce, ListResult) of every list run since reset
+
+        # streams
+        self.view = None
+        self.previous_view = None
+        self.new_calibration = False
+        self.idle = 0
+        self.expected = deque()
+        self.actual = deque()
+
+    # REGISTERS
+    def _ranges(self):
+        cfg = self.cfg
+        ranges = {
+            REG_CTRL: (0, 1), REG_IRQ_ENABLE: (0, 0xFF),
+            REG_PIXELS_PER_VIEW: (1, cfg.PIXELS_MAX), REG_ROW_PIXELS: (1, cfg.PIXELS_MAX),
+            REG_VIEW_CLOSE_TIMEOUT: (1, (1 << 24) - 1), REG_DEGREE: (1, cfg.MAX_DEGREE),
+            REG_FLUX_REF: (1, WORD), REG_STARVE_MIN: (0, 0xFFFF), REG_SAT_LEVEL: (0, 0xFFFF),
+            REG_RATE_SHIFT: (0, 16), REG_X_MAX: (0, 0xFFFF), REG_DESC_BASE_LO: (0, WORD),
+            REG_DESC_BASE_HI: (0, WORD), REG_DESC_COUNT: (0, 0xFF), REG_LOAD_CTRL: (0, 3),
+            REG_IRQ_STATUS: (0, 0xFF),
+        }
+        for m in range(cfg.MATERIALS):
+            ranges[REG_OUT_SHIFT + 4 * m] = (0, 15)
+        return ranges
+
+    def apb_write(self, addr, data, strb=0xF):
+        """One APB write; returns the expected PSLVERR.
+
+        The merged word (old value, PSTRB bytes replaced) must lie in the register's
+        range, with no bit set outside its fields, or the write errors and has no effect.
+        """
+        addr &= 0xFFC
+        ranges = self._ranges()
+        if addr not in ranges:
+            return True
+        byte_mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
+        if addr == REG_IRQ_STATUS:
+            old = 0
+        elif addr == REG_LOAD_CTRL:
+            old = self.regs[REG_LOAD_CTRL] & 2
+        else:
+            old = self.regs[addr]
+        merged = (old & ~byte_mask) | (data & byte_mask)
+        low, high = ranges[addr]
+        if not low <= merged <= high:
+            return True
+        if addr == REG_IRQ_STATUS:
+            self.irq_status &= ~merged
+        elif addr == REG_LOAD_CTRL:
+            self.regs[addr] = merged & 2
+            if merged & 1:
+                self.request = True
+                self._try_start()
+        else:
+            self.regs[addr] = merged
+        return False
+
+    def apb_read(self, addr):
+        """One APB read; returns RegRead(data, mask, pslverr)."""
+        addr &= 0xFFC
+        value = self._read_value(addr)
+        if value is None:
+            return RegRead(0, 0, True)
+        data, mask = value if isinstance(value, tuple) else (value, WORD)
+        return RegRead(data & WORD, mask, False)
+
+    def _read_value(self, addr):
+        cfg = self.cfg
+        if addr == REG_ID:
+            return ID_VALUE
+        if addr == REG_BUILD0:
+            return cfg.BINS | cfg.MATERIALS << 8 | cfg.MAX_DEGREE << 16 | cfg.LANES << 24
+        if addr == REG_BUILD1:
+            return cfg.PIXELS_MAX | cfg.GROUPS << 16
+        if addr == REG_STATUS:
+            status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
+                      | int(self.in_flight) << 3 | int(self.quiesce is not None) << 4)
+            return status, STATUS_PREDICTED
+        if addr == REG_IRQ_STATUS:
+            return self.irq_status
+        if addr == REG_LOAD_CTRL:
+            return self.regs[REG_LOAD_CTRL] & 2
+        if addr == REG_LOAD_STATUS:
+            busy = self.request or self.quiesce is not None
+            status = (int(busy) | int(self.pending is not None) << 1
+                      | int(self.quiesce is not None) << 2
+                      | self.load_result.code << 8 | self.load_result.index << 16)
+            return status, LOAD_STATUS_PREDICTED
+        if addr == REG_ACTIVE_DEGREE:
+            params = self.records[self.epoch].params
+            return params.degree if params else 0
+        if addr in self.regs:
+            return self.regs[addr]
+        if addr in self.counters:
+            return self.counters[addr]
+        if addr == REG_STAT_VIEW:
+            return self.stat["view"]
+        if addr == REG_STAT_SUMMARY:
+            return self.stat["summary"]
+        if REG_STAT_FLAG_COUNT <= addr < REG_STAT_FLAG_COUNT + 28:
+            return self.stat["flags"][(addr - REG_STAT_FLAG_COUNT) // 4]
+        for base, key in ((REG_STAT_MIN, "min"), (REG_STAT_MAX, "max")):
+            if base <= addr < base + 4 * cfg.MATERIALS:
+                return self.stat[key][(addr - base) // 4] & WORD
+        return None
+
+    @property
+    def irq(self):
+        """Expected level of irq_o."""
+        return bool(self.irq_status & self.regs[REG_IRQ_ENABLE])
+
+    @property
+    def view_active(self):
+        return self.view is not None and self.view.open and self.view.active
+
+    @property
+    def in_flight(self):
+        """Some pixel beat is accepted and not yet reported at the output."""
+        waiting = self.view is not None and self.view.waiting is not None
+        return waiting or any(not beat.tlast for beat in self.expected)
+
+    def _error(self, message):
+        self.errors.append(message)
+        if self.strict:
+            raise ModelError(message)
+
+    def _event(self, bit):
+        self.irq_status |= 1 << bit
+
+    def _count(self, reg):
+        self.counters[reg] = (self.counters[reg] + 1) & WORD
+
+    # LOADER
+    def _params(self):
+        regs = self.regs
+        return Params(
+            degree=regs[REG_DEGREE], flux_ref=regs[REG_FLUX_REF], starve_min=regs[REG_STARVE_MIN],
+            sat_level=regs[REG_SAT_LEVEL], rate_shift=regs[REG_RATE_SHIFT], x_max=regs[REG_X_MAX],
+            out_shift=tuple(regs[REG_OUT_SHIFT + 4 * m] for m in range(self.cfg.MATERIALS)))
+
+    def _pass(self, capture, write, check_live):
+        base, count, params = capture
+        return run_list(self.cfg, self.tables, self.read, self.resp_error, base, count, params,
+                        self.records[self.epoch], self.calibrated, write, check_live, self.addr_w)
+
+    def _try_start(self):
+        if not self.request or self.pending is not None or self.quiesce is not None:
+            return
+        self.request = False
+        self.list_ended = False
+        base = (self.regs[REG_DESC_BASE_LO] | self.regs[REG_DESC_BASE_HI] << 32)
+        capture = (base & ((1 << self.addr_w) - 1), self.regs[REG_DESC_COUNT], self._params())
+        quiesced = bool(self.regs[REG_LOAD_CTRL] & 2)
+        if quiesced:
+            result = self._pass(capture, write=False, check_live=False)
+            if result.ok:
+                self.quiesce = (capture, result)
+                return
+        else:
+            result = self._pass(capture, write=True, check_live=True)
+        self._end_list(quiesced, result)
+        if result.ok:
+            self.pending = next_record(self.records[self.epoch], result, capture[2])
+
+    def _end_list(self, quiesced, result):
+        self.load_result = result
+        self.lists.append((quiesced, result))
+        self._event(IRQ_LOAD_DONE if result.ok else IRQ_LOAD_ERROR)
+
+    def _write_pass(self):
+        capture, _ = self.quiesce
+        self.quiesce = None
+        result = self._pass(capture, write=True, check_live=False)
+        if not result.ok:
+            result = ListResult(code=ERR_LOST, index=result.index)
+            self.calibrated = False
+            self._end_list(True, result)
+            self._try_start()
+            return None
+        self._end_list(True, result)
+        return next_record(self.records[self.epoch], result, capture[2])
+
+    def _commit(self, record):
+        self.epoch ^= 1
+        self.records[self.epoch] = record
+        self.calibrated = True
+        self.new_calibration = True
+        self.commit_deferred = False
+        self._event(IRQ_COMMIT_DONE)
+        self._try_start()
+
+    def commit_observed(self):
+        """The testbench saw the epoch flip (COMMIT_DONE).
+
+        Report it at the place in the event order where it took effect: before the
+        header beat whose acceptance applied it, or between events when no view is
+        active.  A quiesced list runs its write pass from memory here.
+        """
+        if self.quiesce is not None:
+            if self.view_active:
+                self._error("quiesced write pass while a view is active")
+            record = self._write_pass()
+            if record is None:
+                self._error(f"commit observed, but the write pass ends with {self.load_result}")
+                return
+            self._commit(record)
+            return
+        if self.pending is None:
+            self._error("commit observed with no commit pending")
+            return
+        if self.view_active:
+            self.commit_deferred = True
+        else:
+            record, self.pending = self.pending, None
+            self._commit(record)
+
+    def load_end_observed(self):
+        """The testbench saw a list end (LOAD_DONE or LOAD_ERROR).
+
+        A quiesced list whose write pass fails (LOST) is settled here.  After this call a
+        pending commit must be observed before the next header is accepted.
+        """
+        if self.quiesce is not None:
+            record = self._write_pass()
+            if record is not None:
+                self._commit(record)
+            return
+        self.list_ended = True
+
+    # INPUT STREAM
+    def stream_idle(self, cycles=1):
+        """Consecutive cycles with s_axis_tvalid low."""
+        self.idle += cycles
+        view = self.view
+        if view is not None and view.open and self.idle >= self.regs[REG_VIEW_CLOSE_TIMEOUT]:
+            self._close_view()
+            if self.commit_deferred:
+                record, self.pending = self.pending, None
+                self._commit(record)
+
+    def stream_stall(self):
+        """A cycle with s_axis_tvalid high and no handshake."""
+        self.idle = 0
+
+    def stream_beat(self, tdata, tuser):
+        """One accepted s_axis beat."""
+        self.idle = 0
+        if not (self.regs[REG_CTRL] & 1 and self.calibrated):
+            self._error("input beat accepted while ENABLE or CALIBRATED is clear")
+        view = self.view
+        if view is not None and view.open and view.flux_pending:
+            if tuser:
+                self._header(tdata)
+            else:
+                view.flux_pending = False
+                self._set_flux(view, tdata & WORD)
+            return
+        if tuser:
+            self._header(tdata)
+        else:
+            self._pixel_beat(tdata)
+
+    def _header(self, tdata):
+        if self.view is not None and self.view.open:
+            self._close_view()
+        if self.commit_deferred or (self.list_ended and self.pending is not None):
+            if not self.commit_deferred:
+                self._error("header accepted after the list ended, but no commit was observed")
+            record, self.pending = self.pending, None
+            self._commit(record)
+        number = tdata & WORD
+        self._count(REG_VIEW_COUNT)
+        summary = 0
+        if self.previous_view is not None and number != (self.previous_view + 1) & WORD:
+            summary |= 1 << SUM_SEQ_GAP
+            self._count(REG_GAP_COUNT)
+            self._event(IRQ_SEQ_GAP)
+        self.previous_view = number
+        if self.new_calibration:
+            summary |= 1 << SUM_NEW_CALIBRATION
+            self.new_calibration = False
+        view = _View(number=number, ppv=self.regs[REG_PIXELS_PER_VIEW],
+                     row_pixels=self.regs[REG_ROW_PIXELS], epoch=self.epoch,
+                     record=self.records[self.epoch], summary=summary)
+        self.view = view
+        if self.cfg.two_beat_header:
+            view.flux_pending = True
+        else:
+            self._set_flux(view, (tdata >> 32) & WORD)
+
+    def _set_flux(self, view, flux):
+        if flux == 0:
+            view.summary |= 1 << SUM_FLUX_FAULT
+            self._event(IRQ_FLUX_FAULT)
+        view.flux = max(flux, 1)
+        view.norm = arith.flux_norm(view.flux, view.record.params.flux_ref)
+
+    def _pixel_beat(self, tdata):
+        if self.commit_deferred:
+            self._error("commit observed while a view was active")
+            self.commit_deferred = False
+        view = self.view
+        if view is None or not view.open:
+            self._count(REG_ORPHAN_COUNT)
+            self._event(IRQ_ORPHAN)
+            return
+        view.received = min(view.received + 1, 0xFFFF)
+        if view.accepted >= view.ppv:
+            view.summary |= 1 << SUM_OVERLONG
+            self._count(REG_CUT_COUNT)
+            return
+        counts = [(tdata >> (16 * b)) & 0xFFFF for b in range(self.cfg.BINS)]
+        pixel = self._front_end(view, view.accepted, counts)
+        view.accepted += 1
+        self._badpix(view, pixel)
+
+    def _close_view(self):
+        view = self.view
+        if view.flux_pending:
+            view.flux_pending = False
+            view.summary |= 1 << SUM_FLUX_FAULT
+            self._event(IRQ_FLUX_FAULT)
+        if view.accepted < view.ppv:
+            view.summary |= 1 << SUM_TRUNCATED
+            self._count(REG_TRUNC_COUNT)
+            self._event(IRQ_TRUNCATED)
+            while view.accepted < view.ppv:
+                pad = _Pixel(index=view.accepted, padded=True)
+                view.accepted += 1
+                self._badpix(view, pad)
+        if view.summary >> SUM_OVERLONG & 1:
+            self._event(IRQ_OVERLONG)
+        if view.pixel_flags & FLAG_QUALITY_MASK:
+            view.summary |= 1 << SUM_PIXEL_FLAGS
+        view.open = False
+        self._emit(OutBeat(arith.pack_trailer(view.number, view.received, view.summary), True,
+                           {"kind": "trailer", "view": view.number, "summary": view.summary,
+                            "received": view.received, "epoch": view.epoch}))
+
+    # DATAPATH
+    def _front_end(self, view, index, counts):
+        params = view.record.params
+        select = view.record.select
+        corrected, starved, saturated = arith.rate_correct(
+            counts, self.tables.rate[select[0]], params.rate_shift, params.starve_min,
+            params.sat_level)
+        air = self.tables.air[select[1]][index]
+        x = [arith.line_integral(air[b], corrected[b], view.norm, starved[b])
+             for b in range(self.cfg.BINS)]
+        flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
+        row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
+        return _Pixel(index=index, padded=False, bad=self.tables.bad[select[2]][index],
+                      row_end=row_end, x=x, flags=flags)
+
+    def _badpix(self, view, pixel):
+        if pixel.padded:
+            pixel.row_end = (pixel.index % view.row_pixels == view.row_pixels - 1
+                             or pixel.index == view.ppv - 1)
+        if view.waiting is not None:
+            waiting, view.waiting = view.waiting, None
+            right = None if pixel.padded or pixel.bad else pixel.x
+            self._replace(view, waiting, right)
+        if pixel.index % view.row_pixels == 0:
+            view.row_left = None
+        if pixel.bad and not pixel.padded:
+            pixel.left = view.row_left
+            if pixel.row_end:
+                self._replace(view, pixel, None)
+            else:
+                view.waiting = pixel
+            return
+        if not pixel.padded:
+            view.row_left = pixel.x
+        self._issue(view, pixel)
+
+    def _replace(self, view, pixel, right):
+        pixel.x, flag = arith.replace_value(pixel.x, pixel.left, right)
+        pixel.flags |= flag
+        self._issue(view, pixel)
+
+    def _issue(self, view, pixel):
+        cfg = self.cfg
+        if pixel.padded:
+            self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
+                               {"kind": "pad", "view": view.number, "index": pixel.index,
+                                "epoch": view.epoch}))
+            return
+        params = view.record.params
+        flags = pixel.flags
+        if any(v > params.x_max for v in pixel.x):
+            flags |= 1 << FLAG_RANGE
+        group = self.tables.map[view.record.select[3]][pixel.index]
+        results, overflow = arith.horner(cfg, params.degree, self.tables.coef[group], pixel.x)
+        if overflow:
+            flags |= 1 << FLAG_RANGE
+        materials = []
+        for m, result in enumerate(results):
+            value, clipped = arith.output_round(result, params.out_shift[m])
+            materials.append(value)
+            if clipped:
+                flags |= 1 << FLAG_CLIPPED
+        view.pixel_flags |= flags
+        self._emit(OutBeat(arith.pack_pixel(cfg, materials, flags), False,
+                           {"kind": "pixel", "view": view.number, "index": pixel.index,
+                            "x": list(pixel.x), "group": group, "degree": params.degree,
+                            "results": results, "materials": materials, "flags": flags,
+                            "out_shift": params.out_shift, "epoch": view.epoch}))
+
+    # OUTPUT STREAM
+    def _emit(self, beat):
+        self.expected.append(beat)
+        self._match()
+
+    def check_output(self, tdata, tlast):
+        """One m_axis handshake; compared in order with the expected beats.
+
+        A beat seen before the model can predict it is kept and compared as soon as the
+        prediction exists (``actual``).  Counters and statistics follow the expected beat.
+        """
+        self.actual.append((tdata, bool(tlast)))
+        self._match()
+
+    def _match(self):
+        while self.actual and self.expected:
+            tdata, tlast = self.actual.popleft()
+            beat = self.expected.popleft()
+            if (tdata, tlast) != (beat.tdata, beat.tlast):
+                self._error(f"output mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
+                            f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
+            self._account(beat)
+
+    def _accumulators_restart(self):
+        materials = self.cfg.MATERIALS
+        self.accumulators = {"flags": [0] * 7, "min": [0x7FFF] * materials,
+                             "max": [-0x8000] * materials}
+
+    def _account(self, beat):
+        acc = self.accumulators
+        if beat.tlast:
+            self.stat["view"] = beat.tdata & WORD
+            received = (beat.tdata >> 32) & 0xFFFF
+            summary = (beat.tdata >> 48) & 0xFF
+            self.stat["summary"] = summary | received << 16
+            self.stat["flags"] = acc["flags"]
+            self.stat["min"] = acc["min"]
+            self.stat["max"] = acc["max"]
+            self._accumulators_restart()
+            return
+        self._count(REG_PIXEL_COUNT)
+        flags = (beat.tdata >> (16 * self.cfg.MATERIALS)) & 0xFF
+        for f in range(7):
+            if flags >> f & 1:
+                acc["flags"][f] = (acc["flags"][f] + 1) & WORD
+        if not flags >> FLAG_PADDED & 1:
+            for m in range(self.cfg.MATERIALS):
+                value = arith.sign_extend(beat.tdata >> (16 * m), 16)
+                acc["min"][m] = min(acc["min"][m], value)
+                acc["max"][m] = max(acc["max"][m], value)
+
+    def drained(self):
+        """True when every predicted beat has been matched."""
+        return not self.expected and not self.actual
