@@ -1,0 +1,647 @@
+import collections
+import inspect
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import (AxiRamRead, AxiReadBus, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
+                           AxiStreamSource)
+
+from pmd_model import Config, Model
+
+import calibration as cal
+
+CLOCK_PERIOD_PS = 2352
+
+# REGISTERS
+ID = 0x000
+BUILD0 = 0x004
+BUILD1 = 0x008
+CTRL = 0x010
+STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_ENABLE = 0x01C
+PIXELS_PER_VIEW = 0x020
+ROW_PIXELS = 0x024
+VIEW_CLOSE_TIMEOUT = 0x028
+DEGREE = 0x040
+FLUX_REF = 0x044
+STARVE_MIN = 0x048
+SAT_LEVEL = 0x04C
+RATE_SHIFT = 0x050
+X_MAX = 0x054
+OUT_SHIFT = 0x060
+ACTIVE_DEGREE = 0x080
+DESC_BASE_LO = 0x100
+DESC_BASE_HI = 0x104
+DESC_COUNT = 0x108
+LOAD_CTRL = 0x10C
+LOAD_STATUS = 0x110
+VIEW_COUNT = 0x200
+ORPHAN_COUNT = 0x204
+CUT_COUNT = 0x208
+GAP_COUNT = 0x20C
+TRUNC_COUNT = 0x210
+PIXEL_COUNT = 0x214
+STAT_VIEW = 0x300
+STAT_SUMMARY = 0x304
+STAT_FLAG_COUNT = 0x310
+STAT_MIN = 0x340
+STAT_MAX = 0x360
+
+COUNTER_REGISTERS = (VIEW_COUNT, ORPHAN_COUNT, CUT_COUNT, GAP_COUNT, TRUNC_COUNT, PIXEL_COUNT)
+
+# FIELDS
+STATUS_CALIBRATED = 1 << 0
+STATUS_EPOCH = 1 << 1
+LOAD_START = 1 << 0
+LOAD_QUIESCE = 1 << 1
+LOAD_BUSY = 1 << 0
+LOAD_PENDING = 1 << 1
+IRQ_LOAD_DONE = 1 << 0
+IRQ_LOAD_ERROR = 1 << 1
+IRQ_COMMIT_DONE = 1 << 2
+
+FLAG_PADDED = 1 << 5
+
+# The commit is reported to the model at the header accepted in the commit cycle. The interrupt
+# shows the commit a few cycles later, so events reach the model this many cycles late and a header
+# accepted within COMMIT_WINDOW cycles before the interrupt rose is taken as the commit point.
+COMMIT_WINDOW = 4
+EVENT_LAG = 3 * COMMIT_WINDOW
+
+RAM_SIZE = 1 << 23
+
+
+class TestbenchError(AssertionError):
+    pass
+
+
+class Testbench:
+    def __init__(self, dut, seed=1, max_cycles=400_000):
+        self.dut = dut
+        self.seed = seed
+        self.random = random.Random(seed)
+        self.log = dut._log
+
+        bins = len(dut.s_axis_tdata) // 16
+        self.config = Config(BINS=bins)
+        self.build = self.config
+        self.two_beat_header = bins < 4
+
+        dut.rst_ni.value = 0
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tuser.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.m_axis_tready.value = 0
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
+
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk_i)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
+        self.ram = AxiRamRead(AxiReadBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
+                              reset_active_level=False, size=RAM_SIZE)
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk_i, timeout_max=-1)
+        self.apb.return_int = True
+        self.ram_next = 0x1000
+
+        self.model = Model(self.config, self._memory_read, resp_error=self._resp_error)
+        self.error_beats = set()
+        self._write_takes_strobe = "strb" in inspect.signature(self.model.apb_write).parameters \
+            or "strobe" in inspect.signature(self.model.apb_write).parameters
+
+        self.view_timeout = 0x10000
+        self.cycle = 0
+        self.events = collections.deque()
+        self.model_errors_seen = 0
+        self.commits_seen = 0
+        self.commit_cycles = []
+        self.watch_commits = True
+        self.output_beats = 0
+        self.output_log = []
+        self.input_beats = 0
+        self.in_reset = True
+        self.reset_release_samples = 0
+        self.last_irq = 0
+        self.outstanding_reads = 0
+        self.previous_output = None
+        self.previous_ar = None
+        self.accepted_log = collections.deque(maxlen=64)
+        self.samples_out_of_reset = 0
+        # The reset tests check RREADY in the first cycle after the release; the others from
+        # the second cycle on, so that this one check does not fail every test.
+        self.check_first_rready = False
+        self.deferred_errors = []
+
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._watchdog(max_cycles))
+
+    # MEMORY
+    def _memory_read(self, address, length):
+        return self.ram.read(address, length)
+
+    def _resp_error(self, address):
+        return (address & ~7) in self.error_beats
+
+    def allocate(self, length, align=64):
+        address = (self.ram_next + align - 1) // align * align
+        self.ram_next = address + length
+        if self.ram_next > RAM_SIZE:
+            raise TestbenchError("testbench memory exhausted")
+        return address
+
+    def place(self, data, align=64):
+        address = self.allocate(len(data), align)
+        self.ram.write(address, data)
+        return address
+
+    # WATCHDOG
+    async def _watchdog(self, max_cycles):
+        await ClockCycles(self.dut.clk_i, max_cycles)
+        raise TestbenchError(
+            f"watchdog: test still running after {max_cycles} cycles "
+            f"({self.input_beats} beats in, {self.output_beats} out, "
+            f"{len(self.model.expected)} expected outputs outstanding)")
+
+    # MONITOR
+    async def _monitor(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk_i)
+        while True:
+            await edge
+            self.cycle += 1
+            self._sample(dut)
+            self._process(self.cycle - EVENT_LAG)
+
+    def _sample(self, dut):
+        cycle = self.cycle
+        reset_low = not dut.rst_ni.value
+        if reset_low:
+            if not self.in_reset:
+                self.events.append((cycle, "reset", None))
+            self.in_reset = True
+            self.reset_release_samples = 0
+        elif self.in_reset:
+            self.reset_release_samples += 1
+            if self.reset_release_samples > 2:
+                self.in_reset = False
+
+        if self.in_reset:
+            self._check_reset_outputs(dut)
+            self.previous_output = None
+            self.previous_ar = None
+            self.outstanding_reads = 0
+            self.last_irq = 0
+            self.samples_out_of_reset = 0
+            return
+        self.samples_out_of_reset += 1
+
+        irq = int(dut.irq_o.value)
+        if irq and not self.last_irq and self.watch_commits:
+            self._place_commit(cycle)
+        self.last_irq = irq
+
+        events = self.events
+        if dut.s_apb_psel.value and dut.s_apb_penable.value and dut.s_apb_pready.value:
+            address = int(dut.s_apb_paddr.value)
+            pslverr = int(dut.s_apb_pslverr.value)
+            if dut.s_apb_pwrite.value:
+                write = (address, int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
+            else:
+                write = None
+                events.append((cycle, "read", (address, int(dut.s_apb_prdata.value), pslverr)))
+        else:
+            write = None
+
+        tvalid = int(dut.s_axis_tvalid.value)
+        if tvalid:
+            if dut.s_axis_tready.value:
+                tdata = int(dut.s_axis_tdata.value)
+                tuser = int(dut.s_axis_tuser.value)
+                events.append((cycle, "in", (tdata, tuser)))
+                self.input_beats += 1
+                self.accepted_log.append((cycle, tuser, tdata))
+            else:
+                events.append((cycle, "stall", None))
+        else:
+            events.append((cycle, "idle", None))
+
+        tvalid_out = int(dut.m_axis_tvalid.value)
+        if tvalid_out:
+            tdata = int(dut.m_axis_tdata.value)
+            tlast = int(dut.m_axis_tlast.value)
+            if self.previous_output is not None and self.previous_output != (tdata, tlast):
+                raise TestbenchError(f"m_axis beat changed while TREADY was low at cycle {cycle}")
+            if dut.m_axis_tready.value:
+                events.append((cycle, "out", (tdata, tlast)))
+                self.output_beats += 1
+                self.previous_output = None
+            else:
+                self.previous_output = (tdata, tlast)
+        elif self.previous_output is not None:
+            raise TestbenchError(f"m_axis TVALID dropped without a handshake at cycle {cycle}")
+
+        self._check_read_master(dut, cycle)
+
+        if write is not None:
+            events.append((cycle, "write", write))
+
+    def _check_reset_outputs(self, dut):
+        for name in ("s_axis_tready", "m_axis_tvalid", "m_axi_arvalid", "m_axi_rready",
+                     "s_apb_pready", "irq_o"):
+            if str(getattr(dut, name).value) == "0":
+                continue
+            raise TestbenchError(f"{name} is not low in reset at cycle {self.cycle}")
+
+    def _check_read_master(self, dut, cycle):
+        if not dut.m_axi_rready.value:
+            message = f"m_axi_rready low out of reset at cycle {cycle}"
+            if self.samples_out_of_reset > 1:
+                raise TestbenchError(message)
+            if self.check_first_rready:
+                self.deferred_errors.append(message)
+        if dut.m_axi_arvalid.value:
+            request = (int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
+            if self.previous_ar is not None and self.previous_ar != request:
+                raise TestbenchError(f"AR request changed while ARREADY was low at cycle {cycle}")
+            address, length = request
+            fixed = (int(dut.m_axi_arid.value), int(dut.m_axi_arsize.value),
+                     int(dut.m_axi_arburst.value), int(dut.m_axi_arcache.value),
+                     int(dut.m_axi_arprot.value))
+            if fixed != (0, 3, 1, 3, 0):
+                raise TestbenchError(f"AR fields (id, size, burst, cache, prot) = {fixed} at cycle {cycle}")
+            if length > 15 or address % 8:
+                raise TestbenchError(f"AR burst at 0x{address:x} with ARLEN {length} at cycle {cycle}")
+            if (address % 4096) + 8 * (length + 1) > 4096:
+                raise TestbenchError(f"AR burst at 0x{address:x} ARLEN {length} crosses 4 KB")
+            if dut.m_axi_arready.value:
+                self.outstanding_reads += 1
+                self.previous_ar = None
+                if self.outstanding_reads > 4:
+                    raise TestbenchError(f"more than four bursts outstanding at cycle {cycle}")
+            else:
+                self.previous_ar = request
+        elif self.previous_ar is not None:
+            raise TestbenchError(f"ARVALID dropped without a handshake at cycle {cycle}")
+        if dut.m_axi_rvalid.value and dut.m_axi_rlast.value:
+            self.outstanding_reads -= 1
+
+    def _place_commit(self, cycle):
+        first = cycle - COMMIT_WINDOW
+        position = len(self.events)
+        commit_cycle = cycle - 1
+        for index in range(len(self.events) - 1, -1, -1):
+            event_cycle, kind, payload = self.events[index]
+            if event_cycle < first:
+                break
+            if kind == "in" and payload[1]:
+                position = index
+                commit_cycle = event_cycle
+                break
+        self.events.insert(position, (commit_cycle, "commit", None))
+        self.commits_seen += 1
+        self.commit_cycles.append(cycle)
+        cocotb.start_soon(self._clear_commit_irq())
+
+    async def _clear_commit_irq(self):
+        await self.write(IRQ_STATUS, IRQ_COMMIT_DONE)
+
+    def _process(self, up_to):
+        model = self.model
+        events = self.events
+        idle = 0
+        while events and events[0][0] <= up_to:
+            cycle, kind, payload = events.popleft()
+            if kind == "idle":
+                idle += 1
+                continue
+            if idle:
+                model.stream_idle(idle)
+                idle = 0
+            if kind == "in":
+                model.stream_beat(payload[0], payload[1])
+            elif kind == "stall":
+                model.stream_stall()
+            elif kind == "out":
+                model.check_output(payload[0], payload[1])
+                self.output_log.append(payload)
+            elif kind == "read":
+                address, data, pslverr = payload
+                expected = model.apb_read(address)
+                if bool(expected.pslverr) != bool(pslverr) or \
+                        (data & expected.mask) != (expected.data & expected.mask):
+                    raise TestbenchError(
+                        f"APB read 0x{address:03x} at cycle {cycle}: got 0x{data:08x} pslverr {pslverr}, "
+                        f"model 0x{expected.data:08x} mask 0x{expected.mask:08x} pslverr {expected.pslverr}")
+            elif kind == "write":
+                address, data, strobe, pslverr = payload
+                if self._write_takes_strobe:
+                    expected = model.apb_write(address, data, strobe)
+                else:
+                    if strobe != 0xF:
+                        raise TestbenchError("the model takes no write strobes")
+                    expected = model.apb_write(address, data)
+                if bool(expected) != bool(pslverr):
+                    raise TestbenchError(
+                        f"APB write 0x{address:03x} = 0x{data:08x} at cycle {cycle}: pslverr {pslverr}, "
+                        f"model {int(bool(expected))}")
+            elif kind == "commit":
+                model.commit_observed()
+            elif kind == "reset":
+                model.reset()
+            self._check_model(cycle, kind)
+        if idle:
+            model.stream_idle(idle)
+
+    def _check_model(self, cycle, kind):
+        errors = self.model.errors
+        if len(errors) > self.model_errors_seen:
+            first = errors[self.model_errors_seen]
+            self.model_errors_seen = len(errors)
+            raise TestbenchError(f"model check at cycle {cycle} ({kind}): {first}")
+
+    def flush_events(self):
+        self._process(self.cycle)
+
+    # CLOCK
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk_i, count)
+
+    # RESET
+    async def reset(self, cycles=5):
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0
+        await ClockCycles(self.dut.clk_i, cycles)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    async def start(self):
+        """Power-on reset, then the interrupt setup that the commit watch needs."""
+        self.dut.m_axis_tready.value = 1
+        self.set_read_latency(0.3, burst=6)
+        await self.reset(8)
+        await self.wait_out_of_reset()
+        await self.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
+
+    async def wait_out_of_reset(self):
+        while self.in_reset or not self.dut.rst_ni.value:
+            await RisingEdge(self.dut.clk_i)
+
+    # REGISTERS
+    async def write(self, address, data, strobe=-1, error=False):
+        await self.apb.write(address, data, strb=strobe, error_expected=error)
+
+    async def read(self, address, error=False):
+        return await self.apb.read(address, error_expected=error)
+
+    async def check_registers(self, addresses):
+        """Read registers; the monitor compares each with the model."""
+        for address in addresses:
+            await self.read(address)
+
+    async def check_counters(self):
+        await self.check_registers(COUNTER_REGISTERS + (STAT_VIEW, STAT_SUMMARY))
+        for flag in range(7):
+            await self.read(STAT_FLAG_COUNT + 4 * flag)
+        for m in range(self.build.MATERIALS):
+            await self.read(STAT_MIN + 4 * m)
+            await self.read(STAT_MAX + 4 * m)
+
+    async def configure(self, pixels_per_view=256, row_pixels=64, timeout=2000, enable=True):
+        await self.write(PIXELS_PER_VIEW, pixels_per_view)
+        await self.write(ROW_PIXELS, row_pixels)
+        await self.write(VIEW_CLOSE_TIMEOUT, timeout)
+        self.view_timeout = timeout
+        if enable:
+            await self.write(CTRL, 1)
+
+    # CALIBRATION
+    async def write_params(self, params):
+        await self.write(DEGREE, params.get("degree", 1))
+        await self.write(FLUX_REF, params.get("flux_ref", 100_000))
+        await self.write(STARVE_MIN, params.get("starve_min", 1))
+        await self.write(SAT_LEVEL, params.get("sat_level", 0xFFFF))
+        await self.write(RATE_SHIFT, params.get("rate_shift", 12))
+        await self.write(X_MAX, params.get("x_max", 0xFFFF))
+        out_shift = params.get("out_shift", 8)
+        for m in range(self.build.MATERIALS):
+            value = out_shift[m] if isinstance(out_shift, (list, tuple)) else out_shift
+            await self.write(OUT_SHIFT + 4 * m, value)
+
+    def place_list(self, descriptors):
+        for descriptor in descriptors:
+            if descriptor.address is None:
+                descriptor.address = self.place(descriptor.image)
+        table = b"".join(cal.descriptor_bytes(d) for d in descriptors)
+        return self.place(table if table else bytes(32), align=32)
+
+    async def start_list(self, descriptors, params=None, quiesce=False, base=None):
+        """Place a list in memory, write the staging parameters and START it."""
+        if base is None:
+            base = self.place_list(descriptors)
+        if params is not None:
+            await self.write_params(params)
+        await self.write(DESC_BASE_LO, base & 0xFFFFFFFF)
+        await self.write(DESC_BASE_HI, base >> 32)
+        await self.write(DESC_COUNT, len(descriptors))
+        commits = self.commits_seen
+        await self.write(LOAD_CTRL, LOAD_START | (LOAD_QUIESCE if quiesce else 0))
+        return commits
+
+    async def wait_list_end(self, limit=200_000, poll=16):
+        """Poll LOAD_STATUS until no list is requested, held or running; returns it."""
+        for _ in range(limit // poll):
+            status = await self.read(LOAD_STATUS)
+            if not status & LOAD_BUSY:
+                return status
+            await self.cycles(poll)
+        raise TestbenchError(f"LOAD_STATUS still busy after {limit} cycles")
+
+    async def wait_commit(self, commits_before, limit=400_000):
+        for _ in range(limit):
+            if self.commits_seen > commits_before:
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise TestbenchError(f"no commit within {limit} cycles")
+
+    async def load(self, descriptors, params=None, quiesce=False, expect_error=0, wait_commit=True):
+        commits = await self.start_list(descriptors, params, quiesce)
+        status = await self.wait_list_end()
+        error = (status >> 8) & 0xF
+        if error != expect_error:
+            raise TestbenchError(f"list ended with error {error} at index {(status >> 16) & 0xFF}, "
+                                 f"expected {expect_error}")
+        await self.read(IRQ_STATUS)
+        if expect_error == 0 and wait_commit:
+            await self.wait_commit(commits)
+            await self.cycles(EVENT_LAG + 2)
+        return status
+
+    async def calibrate(self, calibration, params=None):
+        await self.load(cal.table_list(calibration), params or calibration.params())
+
+    # INPUT STREAM
+    def header_beats(self, view, flux):
+        if self.two_beat_header:
+            return [(view & 0xFFFFFFFF, 1), (flux & 0xFFFFFFFF, 0)]
+        return [((view & 0xFFFFFFFF) | ((flux & 0xFFFFFFFF) << 32), 1)]
+
+    def pixel_word(self, counts):
+        word = 0
+        for b, count in enumerate(counts):
+            word |= (int(count) & 0xFFFF) << (16 * b)
+        return word
+
+    def send_beat(self, tdata, tuser):
+        width = 2 * self.build.BINS
+        frame = AxiStreamFrame(tdata.to_bytes(width, "little"), tuser=tuser)
+        self.source.send_nowait(frame)
+
+    def send_view(self, view, flux, pixels):
+        for tdata, tuser in self.header_beats(view, flux):
+            self.send_beat(tdata, tuser)
+        for counts in pixels:
+            self.send_beat(self.pixel_word(counts), 0)
+
+    def set_input_gaps(self, probability, burst=1):
+        if probability <= 0:
+            self.source.clear_pause_generator()
+            return
+        rng = random.Random(self.random.random())
+
+        def gaps():
+            while True:
+                if rng.random() < probability:
+                    for _ in range(rng.randint(1, burst)):
+                        yield True
+                else:
+                    yield False
+
+        self.source.set_pause_generator(gaps())
+
+    def _pauses(self, probability, burst):
+        rng = random.Random(self.random.random())
+
+        def pauses():
+            while True:
+                if rng.random() < probability:
+                    for _ in range(rng.randint(1, burst)):
+                        yield True
+                else:
+                    yield False
+
+        return pauses()
+
+    def set_read_latency(self, probability, burst=8):
+        """Random ARREADY and RVALID gaps of the memory; 0 gives back-to-back bursts."""
+        for channel in (self.ram.ar_channel, self.ram.r_channel):
+            if probability <= 0:
+                channel.clear_pause_generator()
+            else:
+                channel.set_pause_generator(self._pauses(probability, burst))
+
+    def set_backpressure(self, probability, burst=1):
+        if probability <= 0:
+            self.sink.clear_pause_generator()
+            return
+        rng = random.Random(self.random.random())
+
+        def stalls():
+            while True:
+                if rng.random() < probability:
+                    for _ in range(rng.randint(1, burst)):
+                        yield True
+                else:
+                    yield False
+
+        self.sink.set_pause_generator(stalls())
+
+    async def wait_input_sent(self, limit=400_000):
+        for _ in range(limit):
+            if self.source.empty() and not self.source.active:
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise TestbenchError(f"input not taken within {limit} cycles ({self.source.count()} beats queued)")
+
+    async def drain(self, limit=200_000, quiet=300):
+        """Wait for every expected output, then check that nothing more comes."""
+        await self.wait_input_sent(limit)
+        await self.cycles(self.view_timeout + EVENT_LAG + 16)
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            if self.model.drained():
+                break
+        else:
+            raise TestbenchError(
+                f"{len(self.model.expected)} expected output beats missing after {limit} cycles "
+                f"({self.output_beats} seen); next expected {self.model.expected[0]}")
+        await self.cycles(quiet)
+        self.flush_events()
+        self.sink.clear()
+        if not self.model.drained():
+            raise TestbenchError(f"{len(self.model.expected)} expected output beats outstanding, "
+                                 f"{len(self.model.actual)} output beats not predicted")
+
+    def check_deferred(self):
+        if self.deferred_errors:
+            raise TestbenchError(f"{self.deferred_errors[0]} ({len(self.deferred_errors)} such)")
+
+    async def finish(self):
+        await self.drain()
+        await self.check_counters()
+        await self.cycles(EVENT_LAG + 2)
+        self.flush_events()
+        if self.model.errors:
+            raise TestbenchError(f"model errors: {self.model.errors[:3]}")
+        self.check_deferred()
+        pixels = sum(1 for _, tlast in self.output_log if not tlast)
+        self.log.info("checked %d output beats (%d pixel beats, %d trailers) from %d input beats "
+                      "in %d cycles, %d commits", len(self.output_log), pixels,
+                      len(self.output_log) - pixels, self.input_beats, self.cycle, self.commits_seen)
+        if not self.output_log:
+            raise TestbenchError("no output beat was checked")
+
+
+class Stream:
+    """Views of a phantom: headers with consecutive numbers, pixels counted through the object."""
+
+    def __init__(self, tb, calibration, seed, flux_ref=None, first_view=1000):
+        self.tb = tb
+        self.calibration = calibration
+        self.flux_ref = calibration.flux_ref if flux_ref is None else flux_ref
+        self.next_view = first_view
+        self.rng = np.random.default_rng(seed)
+        pixels = tb.config.PIXELS_MAX
+        column = np.arange(pixels) % 64
+        row = np.arange(pixels) // 64
+        materials = tb.config.MATERIALS
+        thickness = np.zeros((pixels, materials))
+        thickness[:, 0] = 2.0 + 14.0 * (0.5 + 0.5 * np.sin(column / 9.0 + row / 5.0))
+        if materials > 1:
+            thickness[:, 1] = 0.4 * (((column // 8) + row) % 3 == 0)
+        if materials > 2:
+            thickness[:, 2] = 0.8 * (0.5 + 0.5 * np.cos(row / 3.0))
+        self.thickness = thickness
+
+    def pixels(self, count, start=0, flux_ratio=1.0):
+        flux = self.flux_ref * flux_ratio
+        rows = []
+        for p in range(start, start + count):
+            index = p % self.tb.config.PIXELS_MAX
+            counts = self.calibration.pixel_counts(self.rng, index, self.thickness[index][None, :], flux)
+            rows.append([int(c) for c in np.asarray(counts).reshape(-1)[: self.tb.config.BINS]])
+        return rows
+
+    def view(self, count=256, flux_ratio=1.0, pixels=None, number=None, flux=None):
+        if number is None:
+            number = self.next_view
+        self.next_view = number + 1
+        if pixels is None:
+            pixels = self.pixels(count, 0, flux_ratio)
+        if flux is None:
+            flux = int(round(self.flux_ref * flux_ratio))
+        self.tb.send_view(number, flux, pixels)
+        return pixels

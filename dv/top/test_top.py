@@ -1,0 +1,312 @@
+import math
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import calibration as cal
+from pmd_tb import (BUILD0, BUILD1, CTRL, DEGREE, FLUX_REF, ID, IRQ_ENABLE, IRQ_STATUS, LOAD_CTRL,
+                    LOAD_STATUS, OUT_SHIFT, PIXELS_PER_VIEW, RATE_SHIFT, ROW_PIXELS, STATUS,
+                    STAT_MAX, STAT_MIN, VIEW_CLOSE_TIMEOUT, X_MAX, Stream, Testbench,
+                    TestbenchError)
+
+async def ready(dut, seed, max_cycles=400_000, degree=1, groups=1, bad=None, ppv=256, row=64,
+                timeout=2000):
+    """Reset, configure 256-pixel views and commit a first calibration set."""
+    tb = Testbench(dut, seed=seed, max_cycles=max_cycles)
+    await tb.start()
+    calibration = cal.make(tb.config, seed, degree=degree, groups=groups, bad=bad)
+    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
+    await tb.calibrate(calibration)
+    stream = Stream(tb, calibration, seed)
+    return tb, calibration, stream
+
+
+# REGISTERS
+@cocotb.test()
+async def test_registers(dut):
+    """Reset values, build registers, PSTRB merges and refused writes."""
+    tb = Testbench(dut, seed=11, max_cycles=20_000)
+    tb.check_first_rready = True
+    await tb.start()
+    registers = [ID, BUILD0, BUILD1, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, PIXELS_PER_VIEW,
+                 ROW_PIXELS, VIEW_CLOSE_TIMEOUT, DEGREE, FLUX_REF, RATE_SHIFT, X_MAX, LOAD_CTRL,
+                 LOAD_STATUS, 0x080, 0x100, 0x104, 0x108, 0x200, 0x204, 0x208, 0x20C, 0x210,
+                 0x214, 0x300, 0x304, STAT_MIN, STAT_MAX]
+    await tb.check_registers(registers)
+    assert await tb.read(ID) == 0x504D4401
+
+    # refused: unmapped, read-only, out of range
+    await tb.write(0x0FC, 1, error=True)
+    await tb.read(0x0FC, error=True)
+    await tb.write(ID, 0, error=True)
+    await tb.write(PIXELS_PER_VIEW, 0, error=True)
+    await tb.write(PIXELS_PER_VIEW, 4097, error=True)
+    await tb.write(DEGREE, 4, error=True)
+    await tb.write(DEGREE, 0, error=True)
+    await tb.write(RATE_SHIFT, 17, error=True)
+    await tb.write(FLUX_REF, 0, error=True)
+    await tb.write(VIEW_CLOSE_TIMEOUT, 0, error=True)
+    await tb.write(OUT_SHIFT + 4 * tb.build.MATERIALS, 1, error=True)
+
+    # byte strobes merge into the old value
+    await tb.write(VIEW_CLOSE_TIMEOUT, 0x123456)
+    await tb.write(VIEW_CLOSE_TIMEOUT, 0x00AA00, strobe=0b0010)
+    value = await tb.read(VIEW_CLOSE_TIMEOUT)
+    assert value == 0x12AA56, hex(value)
+    await tb.write(PIXELS_PER_VIEW, 0x0100)
+    await tb.write(PIXELS_PER_VIEW, 0x0000, strobe=0b0010, error=True)
+    await tb.check_registers(registers)
+    await tb.cycles(40)
+    tb.flush_events()
+    tb.check_deferred()
+
+
+# STREAM
+@cocotb.test()
+async def test_first_load_back_to_back(dut):
+    """First load and commit, then eight back-to-back views with no gaps."""
+    tb, calibration, stream = await ready(dut, seed=1)
+    for _ in range(8):
+        stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_input_gaps(dut):
+    tb, calibration, stream = await ready(dut, seed=2)
+    tb.set_input_gaps(0.3, burst=20)
+    for _ in range(6):
+        stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_output_backpressure(dut):
+    """Random output stalls, then TREADY held low far longer than a full rotation."""
+    tb, calibration, stream = await ready(dut, seed=3)
+    tb.set_backpressure(0.5, burst=8)
+    for _ in range(3):
+        stream.view(256)
+    await tb.cycles(600)
+    tb.set_backpressure(0)
+    tb.sink.pause = True
+    stream.view(256)
+    await tb.cycles(1500)
+    tb.sink.pause = False
+    tb.set_backpressure(0.2, burst=40)
+    for _ in range(2):
+        stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_malformed_views(dut):
+    """Truncated, overlong and orphan beats, sequence gaps and a zero flux."""
+    tb, calibration, stream = await ready(dut, seed=4)
+    stream.view(256)
+    stream.view(100)  # truncated by the next header
+    stream.view(256, pixels=stream.pixels(300))  # overlong: 44 cut beats
+    stream.view(256, number=stream.next_view + 5)  # sequence gap
+    stream.view(256, flux=0)  # flux fault
+    stream.view(0)  # header alone, padded in full
+    stream.view(256)
+    await tb.wait_input_sent()
+    await tb.cycles(tb.view_timeout + 400)
+    # orphans: the last view is closed by the timeout
+    for counts in stream.pixels(10):
+        tb.send_beat(tb.pixel_word(counts), 0)
+    await tb.cycles(200)
+    stream.view(256, number=7)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_idle_close_short_view(dut):
+    """A short view closed by the idle timeout is padded, and the next view is intact."""
+    tb, calibration, stream = await ready(dut, seed=5, timeout=300)
+    stream.view(256)
+    stream.view(90)
+    await tb.wait_input_sent()
+    await tb.cycles(1200)
+    stream.view(256)
+    stream.view(1)
+    await tb.wait_input_sent()
+    await tb.cycles(600)
+    stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_bad_pixel_ends_truncated_view(dut):
+    """The last real pixel of a truncated view is bad; its right neighbour is a pad."""
+    tb, calibration, stream = await ready(dut, seed=6, bad={99, 150, 151}, timeout=500)
+    stream.view(256)
+    stream.view(100)  # pixel 99 is bad and last; the header closes the view
+    stream.view(256)
+    stream.view(152)  # 150 and 151 bad, 151 last; closed by the timeout
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_zero_count_bin(dut):
+    tb, calibration, stream = await ready(dut, seed=7)
+    pixels = stream.pixels(256)
+    for p in range(0, 256, 3):
+        pixels[p][p % tb.build.BINS] = 0
+    pixels[255] = [0] * tb.build.BINS
+    stream.view(256, pixels=pixels)
+    stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_full_scale_counts(dut):
+    """Every bin at 65,535, alone and among ordinary pixels."""
+    tb, calibration, stream = await ready(dut, seed=8)
+    stream.view(256, pixels=[[0xFFFF] * tb.build.BINS] * 256)
+    pixels = stream.pixels(256)
+    for p in range(0, 256, 5):
+        pixels[p] = [0xFFFF] * tb.build.BINS
+    stream.view(256, pixels=pixels)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_bad_pixel_row_ends(dut):
+    """Bad pixels at both ends of rows, two and three adjacent bad pixels, a whole bad row."""
+    bad = {0, 63, 64, 127, 130, 131, 140, 141, 142, 200, 255} | set(range(192, 200))
+    tb, calibration, stream = await ready(dut, seed=9, bad=bad)
+    for _ in range(3):
+        stream.view(256)
+    await tb.finish()
+
+
+# RESET
+async def reset_and_poke(tb):
+    """Reset, then an APB read and a presented input beat in the first cycle after release."""
+    dut = tb.dut
+    tb.check_first_rready = True
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await tb.cycles(4)
+    tb.source.clear()
+    await FallingEdge(dut.clk_i)
+    tb.send_beat(tb.pixel_word([123] * tb.build.BINS), 0)
+    read = cocotb.start_soon(tb.read(PIXELS_PER_VIEW))
+    dut.rst_ni.value = 1
+    release = tb.cycle
+    value = await read
+    # The access was pending through reset, so it completes in the first cycle that PREADY
+    # may be high: the third sample after the release.
+    assert tb.cycle - release <= 4, f"first APB access took {tb.cycle - release} cycles after reset"
+    assert value == tb.build.PIXELS_MAX, hex(value)
+    await tb.cycles(2)
+    assert int(dut.s_axis_tready.value) == 0, "input accepted before a calibration set is committed"
+    await tb.write(IRQ_ENABLE, 1 << 2)
+
+
+@cocotb.test()
+async def test_reset_mid_view(dut):
+    tb, calibration, stream = await ready(dut, seed=10)
+    tb.set_backpressure(0.3, burst=4)
+    stream.view(256)
+    stream.view(256)
+    while tb.output_beats < 300:
+        await RisingEdge(dut.clk_i)
+    await reset_and_poke(tb)
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    stream.view(256)
+    stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_load(dut):
+    """Reset with bursts outstanding, then a full load again."""
+    tb = Testbench(dut, seed=12)
+    await tb.start()
+    tb.set_read_latency(0.6, burst=12)
+    calibration = cal.make(tb.config, 12)
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.start_list(cal.table_list(calibration), calibration.params())
+    while tb.outstanding_reads < 2:
+        await RisingEdge(dut.clk_i)
+    await tb.cycles(300)
+    await reset_and_poke(tb)
+    await tb.check_registers([LOAD_STATUS, STATUS, IRQ_STATUS])
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    stream = Stream(tb, calibration, 12)
+    stream.view(256)
+    stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_random_start(dut):
+    """Run from a random state of every flop; the run adds the simulator's option for it."""
+    tb, calibration, stream = await ready(dut, seed=13)
+    tb.set_input_gaps(0.1, burst=4)
+    tb.set_backpressure(0.2, burst=4)
+    for _ in range(3):
+        stream.view(256)
+    await tb.finish()
+
+
+# REVIEW CASES
+@cocotb.test()
+async def test_stall_beyond_timeout(dut):
+    """Backpressure, and ENABLE clear, each held longer than VIEW_CLOSE_TIMEOUT in mid-view."""
+    tb, calibration, stream = await ready(dut, seed=14, timeout=400)
+    stream.view(256)
+    while tb.output_beats < 100:
+        await RisingEdge(dut.clk_i)
+    tb.sink.pause = True
+    await tb.cycles(3000)
+    tb.sink.pause = False
+    stream.view(256)
+    while tb.input_beats < 2 * 257 + 100:
+        await RisingEdge(dut.clk_i)
+    await tb.write(CTRL, 0)
+    await tb.cycles(3000)
+    await tb.write(CTRL, 1)
+    stream.view(256)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_flux_normalization(dut):
+    """Counts from a varying tube flux: the line integrals must not follow the flux."""
+    tb = Testbench(dut, seed=15)
+    await tb.start()
+    config = tb.config
+    calibration = cal.make(config, 15, bad=set())
+    calibration.rate = cal.flat_rate()
+    calibration.coefficients = {g: cal.identity_coefficients(config, 1) for g in calibration.coefficients}
+    calibration.out_shift = [4] * config.MATERIALS
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=1000)
+    await tb.calibrate(calibration)
+    stream = Stream(tb, calibration, 15)
+
+    # identity coefficients make material m the Q4.12 line integral of bin m
+    i0 = np.exp(np.asarray(calibration.air, dtype=np.float64) / 4096.0)
+    truth = [[0.5 + 0.01 * (p % 200) + 0.2 * b for b in range(config.BINS)] for p in range(256)]
+    ratios = [1.0, 1.1, 0.9, 1.25, 0.8]
+    for ratio in ratios:
+        pixels = [[int(round(i0[p][b] * ratio * math.exp(-truth[p][b]))) for b in range(config.BINS)]
+                  for p in range(256)]
+        stream.view(256, pixels=pixels, flux_ratio=ratio)
+    await tb.finish()
+
+    worst = 0
+    beats = [beat for beat in tb.output_log if not beat[1]]
+    assert len(beats) == 256 * len(ratios)
+    for index, (tdata, _) in enumerate(beats):
+        p = index % 256
+        for m in range(min(config.MATERIALS, config.BINS)):
+            value = (tdata >> (16 * m)) & 0xFFFF
+            worst = max(worst, abs(value - truth[p][m] * 4096))
+    tb.log.info("largest line-integral error over all flux ratios: %.2f LSB", worst)
+    assert worst <= 4, f"line integral off by {worst:.1f} LSB of Q4.12 under a varying flux"
