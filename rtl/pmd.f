@@ -6,6 +6,7 @@ rtl/pmd_ram_1r1w.sv
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv
 rtl/pmd_rate_corr.sv
+rtl/pmd_log_unit.sv
 rtl/pmd_log_norm.sv
 rtl/pmd_badpix.sv
 rtl/pmd_distrib.sv
@@ -15,6 +16,9 @@ rtl/pmd_horner_lane.sv
 rtl/pmd_horner_array.sv
 rtl/pmd_out_pack.sv
 rtl/pmd_crc32.sv
+rtl/pmd_cal_fetch.sv
+rtl/pmd_cal_groups.sv
+rtl/pmd_cal_sink.sv
 rtl/pmd_cal_loader.sv
 rtl/pmd_view_seq.sv
 rtl/pmd_stats.sv

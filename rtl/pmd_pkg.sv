@@ -65,6 +65,8 @@ package pmd_pkg;
   localparam int unsigned MAP_LATENCY = 2;  // group-map request to group
 
   // DERIVED SIZES
+  // Each function takes the whole configuration and reads only the fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned binomial(int unsigned n, int unsigned k);
     int unsigned result;
     result = 1;
@@ -140,6 +142,8 @@ package pmd_pkg;
     return (cfg.BINS + 3) / 4;
   endfunction
 
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // PIXEL FLAGS
   localparam int unsigned FLAG_STARVED = 0;
   localparam int unsigned FLAG_SATURATED = 1;
@@ -168,8 +172,6 @@ package pmd_pkg;
     TABLE_MAP  = 3'd3,
     TABLE_COEF = 3'd4
   } pmd_table_e;
-
-  localparam int unsigned COPY_TABLES = 4;  // RATE, AIR, BAD and MAP have two copies
 
   typedef struct packed {
     logic map;
