@@ -86,7 +86,6 @@ module pmd_horner_lane
   logic        [     BIN_W-1:0]                            last_index;
   logic        [       X_W-1:0]                            operand_x;
   logic                                                    walk_root;
-  logic                                                    walk_leaf;
   logic                                                    material_last;
   logic                                                    slot_live;
 
@@ -179,7 +178,6 @@ module pmd_horner_lane
   // Runs COEF_LATENCY cycles behind the fetch so that each slot meets its coefficient.
   assign walk_degree = operand_i[walk_set_q].degree;
   assign walk_root = (depth_q == '0);
-  assign walk_leaf = (depth_q == walk_degree);
   assign material_last = (material_q == MATERIAL_W'(SLOT_GROUPS - 1));
   if (MATERIALS < SLOT_GROUPS) begin : g_idle_slots
     assign slot_live = walk_active_q && (material_q < MATERIAL_W'(MATERIALS));
@@ -239,13 +237,15 @@ module pmd_horner_lane
   end
 
   // STAGE 0: PRE-ADD
+  // A leaf needs no test of its own: the level below it is never written at this degree, so its
+  // empty flag is still set from the end of the previous pixel.
   always_comb begin
     upper = '0;
     for (int unsigned material = 0; material < MATERIALS; material++) begin
       for (int unsigned level = 0; level < MAX_DEGREE; level++) begin
         upper = upper | (stack_q[material][level] & {ACC_W{
             (material_q == MATERIAL_W'(material)) && (depth_q == DEGREE_W'(level))
-            && !empty_q[material][level] && !walk_leaf}});
+            && !empty_q[material][level]}});
       end
     end
   end
@@ -440,7 +440,7 @@ module pmd_horner_lane
 
   stack_clean_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_live && walk_leaf && path_q == '0 |-> empty_q[material_q] == '1);
+      slot_live && depth_q == walk_degree && path_q == '0 |-> empty_q[material_q] == '1);
 
   result_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
