@@ -68,8 +68,6 @@ module pmd_cal_loader
   localparam int unsigned MAX_DEGREE = CFG.MAX_DEGREE;
   localparam int unsigned GROUP_W = group_width(CFG);
   localparam int unsigned SLOT_W = slot_width(CFG);
-  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
-  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
   localparam int unsigned AIR_BEATS = air_beats(CFG);
   localparam int unsigned LANE_SHIFT = $clog2(CFG.LANES);
   localparam int unsigned WORD_SHIFT = 2;  // 4 bytes a coefficient
@@ -122,67 +120,61 @@ module pmd_cal_loader
     S_REPORT
   } state_e;
 
-  state_e                                       state_q;
-  logic                                         rready_q;
+  state_e                         state_q;
+  logic                           rready_q;
 
   // list captured at start
-  logic            [  ADDR_W-1:0]               list_base_q;
-  logic            [         7:0]               list_count_q;
-  logic            [DEGREE_W-1:0]               degree_q;
-  logic                                         quiesce_q;
-  logic                                         write_pass_q;
-  logic            [  SLOT_W-1:0]               slot_last_q;  // last even slot of a padded group
-  logic            [  ADDR_W-1:0]               desc_addr_q;
-  logic            [         7:0]               index_q;
+  logic            [  ADDR_W-1:0] list_base_q;
+  logic            [         7:0] list_count_q;
+  logic            [DEGREE_W-1:0] degree_q;
+  logic                           quiesce_q;
+  logic                           write_pass_q;
+  logic            [  SLOT_W-1:0] slot_last_q;  // last even slot of a padded group
+  logic            [  ADDR_W-1:0] desc_addr_q;
+  logic            [         7:0] index_q;
 
   // current descriptor
-  logic            [         2:0]               desc_type_q;
-  logic                                         desc_reserved_q;
-  logic            [         7:0]               desc_first_q;
-  logic            [         7:0]               desc_groups_q;
-  logic            [        31:0]               desc_length_q;
-  logic            [  ADDR_W-1:0]               desc_source_q;
-  logic                                         desc_misaligned_q;
-  logic            [        31:0]               desc_crc_q;
-  logic            [  GROUPS-1:0]               range_q;
-  logic                                         length_ok_q;
-  logic                                         live_q;
+  logic            [         2:0] desc_type_q;
+  logic                           desc_reserved_q;
+  logic            [         7:0] desc_first_q;
+  logic            [         7:0] desc_groups_q;
+  logic            [        31:0] desc_length_q;
+  logic            [  ADDR_W-1:0] desc_source_q;
+  logic                           desc_misaligned_q;
+  logic            [        31:0] desc_crc_q;
+  logic                           length_ok_q;
 
   // data stream
-  logic                                         beat_valid_q;
-  logic            [        63:0]               beat_data_q;
-  logic                                         beat_error_q;
-  logic                                         beat_last_q;
-  logic            [  BEAT_W-1:0]               beat_index_q;
-  logic            [  BEAT_W-1:0]               last_index_q;
-  logic            [  SLOT_W-1:0]               slot_q;
-  logic            [ GROUP_W-1:0]               group_q;
-  logic            [        63:0]               air_low_q;
+  logic                           beat_valid_q;
+  logic            [        63:0] beat_data_q;
+  logic                           beat_error_q;
+  logic                           beat_last_q;
+  logic            [  BEAT_W-1:0] beat_index_q;
+  logic            [  BEAT_W-1:0] last_index_q;
 
   // results
-  logic            [  GROUPS-1:0]               group_valid_q;
-  logic            [  GROUPS-1:0][DEGREE_W-1:0] group_degree_q;
-  logic            [  GROUPS-1:0]               touched_q;
-  logic            [  GROUPS-1:0]               map_mask_q;
-  pmd_select_t                                  tables_q;
-  logic                                         invalid_q;
-  pmd_load_error_e                              fault_q;
-  logic                                         hold_q;
-  logic                                         done_q;
-  logic                                         error_q;
-  logic                                         lost_q;
-  pmd_load_error_e                              error_code_q;
-  logic            [         7:0]               error_index_q;
+  logic                           list_start;
+  logic                           crc_good;
+  logic            [  GROUPS-1:0] range;
+  logic                           live;
+  logic                           invalid;
+  logic            [  GROUPS-1:0] map_mask;
+  pmd_select_t                    tables_q;
+  pmd_load_error_e                fault_q;
+  logic                           hold_q;
+  logic                           done_q;
+  logic                           error_q;
+  logic                           lost_q;
+  pmd_load_error_e                error_code_q;
+  logic            [         7:0] error_index_q;
 
-  logic                                         table_write_valid_q;
-  table_write_t                                 table_write_q;
 
   // FETCH ENGINE
-  logic                                         fetch_start;
-  logic            [  ADDR_W-1:0]               fetch_addr;
-  logic            [  BEAT_W-1:0]               fetch_beats;
-  logic                                         fetch_idle;
-  logic                                         burst_done;
+  logic                           fetch_start;
+  logic            [  ADDR_W-1:0] fetch_addr;
+  logic            [  BEAT_W-1:0] fetch_beats;
+  logic                           fetch_idle;
+  logic                           burst_done;
 
   assign burst_done = m_axi_rvalid_i && rready_q && m_axi_rlast_i;
 
@@ -233,7 +225,6 @@ module pmd_cal_loader
   assign m_axi_rready_o = rready_q;
 
   // DESCRIPTOR CHECKS
-  logic [GROUPS-1:0] group_ones;
   logic [       8:0] group_end;
   logic [      31:0] coef_length;
   logic [      31:0] expected_length;
@@ -242,9 +233,8 @@ module pmd_cal_loader
   logic              writing;
   logic [SLOT_W-1:0] slot_last;
 
-  assign group_ones = '1;
-  assign group_end  = {1'b0, desc_first_q} + {1'b0, desc_groups_q};
-  assign writing    = !quiesce_q || write_pass_q;
+  assign group_end = {1'b0, desc_first_q} + {1'b0, desc_groups_q};
+  assign writing   = !quiesce_q || write_pass_q;
 
   always_comb begin
     coef_length = '0;
@@ -277,56 +267,19 @@ module pmd_cal_loader
   // which arrives at least three cycles before the checks read them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      range_q     <= '0;
       length_ok_q <= 1'b0;
-      live_q      <= 1'b0;
     end else begin
-      range_q     <= (group_ones << desc_first_q) & ~(group_ones << group_end);
       length_ok_q <= desc_length_q == expected_length;
-      live_q      <= (desc_type_q == TABLE_COEF) && !quiesce_q && |(range_q & active_mask_i);
-    end
-  end
-
-  // END-OF-LIST CHECK
-  logic [GROUPS-1:0] usable;
-  logic [GROUPS-1:0] new_mask;
-
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      usable[g] = touched_q[g] || (group_valid_q[g] && group_degree_q[g] == degree_q);
-    end
-  end
-
-  assign new_mask = tables_q.map ? map_mask_q : active_mask_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      invalid_q <= 1'b0;
-    end else begin
-      invalid_q <= |(new_mask & ~usable);
     end
   end
 
   // BEAT DECODE
-  logic              data_beat;
-  logic              map_entry_error;
-  logic [GROUPS-1:0] map_hits;
-  logic              beat_end;
+  logic data_beat;
+  logic beat_end;
+  logic map_entry_error;
 
   assign data_beat = beat_valid_q && (state_q == S_DATA) && !beat_error_q;
   assign beat_end  = beat_index_q == last_index_q;
-
-  always_comb begin
-    map_entry_error = 1'b0;
-    map_hits        = '0;
-    for (int unsigned b = 0; b < 8; b++) begin
-      if (32'(beat_data_q[8*b+:8]) >= GROUPS) begin
-        map_entry_error = 1'b1;
-      end else begin
-        map_hits = map_hits | (GROUPS'(1) << beat_data_q[8*b+:8]);
-      end
-    end
-  end
 
   // CRC
   logic [31:0] crc;
@@ -355,7 +308,7 @@ module pmd_cal_loader
       check_fault = LOAD_ERR_GROUP;
     end else if (!length_ok_q) begin
       check_fault = LOAD_ERR_LENGTH;
-    end else if (live_q) begin
+    end else if (live) begin
       check_fault = LOAD_ERR_LIVE;
     end
   end
@@ -451,7 +404,7 @@ module pmd_cal_loader
             if (beat_error_q) begin
               fault_q <= LOAD_ERR_AXI;
               state_q <= S_DRAIN;
-            end else if (desc_type_q == TABLE_MAP && map_entry_error) begin
+            end else if (map_entry_error) begin
               fault_q <= LOAD_ERR_MAP_ENTRY;
               state_q <= S_DRAIN;
             end else if (beat_end) begin
@@ -474,7 +427,7 @@ module pmd_cal_loader
           end
         end
 
-        // invalid_q needs one cycle after the last valid-bit update
+        // the invalid flag needs one cycle after the last valid-bit update
         S_END: begin
           index_q <= list_count_q;
           state_q <= S_FINAL;
@@ -484,7 +437,7 @@ module pmd_cal_loader
           if (end_fault) begin
             fault_q <= LOAD_ERR_INCOMPLETE;
             state_q <= S_REPORT;
-          end else if (invalid_q) begin
+          end else if (invalid) begin
             fault_q <= LOAD_ERR_INVALID;
             state_q <= S_REPORT;
           end else if (quiesce_q && !write_pass_q) begin
@@ -562,118 +515,48 @@ module pmd_cal_loader
     if (!rst_ni) begin
       beat_index_q <= '0;
       last_index_q <= '0;
-      slot_q       <= '0;
-      group_q      <= '0;
-      air_low_q    <= '0;
-    end else begin
-      if (state_q == S_DESC_ISSUE || state_q == S_CHECK) begin
-        beat_index_q <= '0;
-        slot_q       <= '0;
-        group_q      <= GROUP_W'(desc_first_q);
-        last_index_q <= desc_length_q[BEAT_SHIFT+:BEAT_W] - 1'b1;
-      end else if (beat_valid_q) begin
-        beat_index_q <= beat_index_q + 1'b1;
-        if (slot_q == slot_last_q) begin
-          slot_q  <= '0;
-          group_q <= group_q + 1'b1;
-        end else begin
-          slot_q <= slot_q + SLOT_W'(2);
-        end
-      end
-      if (data_beat && !beat_index_q[0]) begin
-        air_low_q <= beat_data_q;
-      end
+    end else if (state_q == S_DESC_ISSUE || state_q == S_CHECK) begin
+      beat_index_q <= '0;
+      last_index_q <= desc_length_q[BEAT_SHIFT+:BEAT_W] - 1'b1;
+    end else if (beat_valid_q) begin
+      beat_index_q <= beat_index_q + 1'b1;
     end
   end
 
-  // TABLE WRITE BUS
-  logic                    sink_write;
-  logic [TABLE_ADDR_W-1:0] sink_addr;
-  logic [TABLE_DATA_W-1:0] sink_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // Bins above BINS in the second beat of an air entry are ignored.
-  logic [           127:0] air_pair;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign air_pair = {beat_data_q, air_low_q};
-
-  always_comb begin
-    sink_write = data_beat && writing && !(desc_type_q == TABLE_MAP && map_entry_error);
-    sink_addr  = TABLE_ADDR_W'(beat_index_q);
-    sink_data  = TABLE_DATA_W'(beat_data_q);
-    unique case (desc_type_q)
-      TABLE_AIR: begin
-        if (AIR_BEATS > 1) begin
-          sink_write = sink_write && beat_index_q[0];
-          sink_addr  = TABLE_ADDR_W'(beat_index_q >> 1);
-          sink_data  = air_pair[TABLE_DATA_W-1:0];
-        end
-      end
-      TABLE_COEF: begin
-        sink_addr = TABLE_ADDR_W'({slot_q, group_q});
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_write_valid_q <= 1'b0;
-      table_write_q       <= '0;
-    end else begin
-      table_write_valid_q <= sink_write;
-      if (sink_write) begin
-        table_write_q.table_id <= pmd_table_e'(desc_type_q);
-        table_write_q.addr     <= sink_addr;
-        table_write_q.data     <= sink_data;
-        unique case (desc_type_q)
-          TABLE_RATE: table_write_q.copy <= !active_select_i.rate;
-          TABLE_AIR: table_write_q.copy <= !active_select_i.air;
-          TABLE_BAD: table_write_q.copy <= !active_select_i.bad;
-          TABLE_MAP: table_write_q.copy <= !active_select_i.map;
-          default: table_write_q.copy <= 1'b0;
-        endcase
-      end
-    end
-  end
-
-  assign table_write_valid_o = table_write_valid_q;
-  assign table_write_o       = table_write_q;
+  // TABLE SINK
+  pmd_cal_sink #(
+      .CFG          (CFG),
+      .BEAT_W       (BEAT_W),
+      .table_write_t(table_write_t)
+  ) u_sink (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .restart_i          (state_q == S_CHECK),
+      .kind_i             (desc_type_q),
+      .first_i            (GROUP_W'(desc_first_q)),
+      .slot_last_i        (slot_last_q),
+      .write_i            (writing),
+      .active_select_i    (active_select_i),
+      .beat_i             (data_beat),
+      .index_i            (beat_index_q),
+      .data_i             (beat_data_q),
+      .map_error_o        (map_entry_error),
+      .map_mask_o         (map_mask),
+      .table_write_valid_o(table_write_valid_o),
+      .table_write_o      (table_write_o)
+  );
 
   // GROUPS, TABLES AND MAP MASK
-  logic list_start;
-  logic crc_good;
-
   assign list_start = (state_q == S_IDLE && start_i) || (state_q == S_HOLD && hold_granted_i);
   assign crc_good   = (state_q == S_CRC) && (crc == desc_crc_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_q  <= '0;
-      group_degree_q <= '0;
-      touched_q      <= '0;
-      map_mask_q     <= '0;
-      tables_q       <= '0;
+      tables_q <= '0;
     end else begin
       if (list_start) begin
-        touched_q <= '0;
-        tables_q  <= '0;
+        tables_q <= '0;
       end
-
-      if (state_q == S_CHECK && check_ok) begin
-        if (desc_type_q == TABLE_COEF && writing) begin
-          group_valid_q <= group_valid_q & ~range_q;
-        end
-        if (desc_type_q == TABLE_MAP) begin
-          map_mask_q <= '0;
-        end
-      end
-
-      if (data_beat && desc_type_q == TABLE_MAP) begin
-        map_mask_q <= map_mask_q | map_hits;
-      end
-
       if (crc_good) begin
         unique case (desc_type_q)
           TABLE_RATE: tables_q.rate <= 1'b1;
@@ -681,20 +564,31 @@ module pmd_cal_loader
           TABLE_BAD:  tables_q.bad <= 1'b1;
           TABLE_MAP:  tables_q.map <= 1'b1;
           default: begin
-            touched_q <= touched_q | range_q;
-            if (writing) begin
-              group_valid_q <= group_valid_q | range_q;
-              for (int unsigned g = 0; g < GROUPS; g++) begin
-                if (range_q[g]) begin
-                  group_degree_q[g] <= degree_q;
-                end
-              end
-            end
           end
         endcase
       end
     end
   end
+
+  pmd_cal_groups #(
+      .CFG(CFG)
+  ) u_groups (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_i      (desc_first_q),
+      .end_i        (group_end),
+      .live_check_i ((desc_type_q == TABLE_COEF) && !quiesce_q),
+      .active_mask_i(active_mask_i),
+      .range_o      (range),
+      .live_o       (live),
+      .list_start_i (list_start),
+      .clear_i      (state_q == S_CHECK && check_ok && desc_type_q == TABLE_COEF),
+      .set_i        (crc_good && desc_type_q == TABLE_COEF),
+      .write_i      (writing),
+      .degree_i     (degree_q),
+      .new_mask_i   (tables_q.map ? map_mask : active_mask_i),
+      .invalid_o    (invalid)
+  );
 
   // RESULT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -719,7 +613,7 @@ module pmd_cal_loader
   assign hold_request_o   = hold_q;
   assign tables_o         = tables_q;
   assign map_mask_valid_o = tables_q.map;
-  assign map_mask_o       = map_mask_q;
+  assign map_mask_o       = map_mask;
 
   // ASSERTIONS
   a_start_idle :
@@ -745,11 +639,11 @@ module pmd_cal_loader
   ));
 
   a_no_write_in_verify :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sink_write |-> writing);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_write_valid_o |-> $past(writing));
 
   a_coef_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sink_write && desc_type_q == TABLE_COEF |-> range_q[group_q]);
+      table_write_valid_o && table_write_o.table_id == TABLE_COEF |-> range[table_write_o.addr[GROUP_W-1:0]]);
 
   a_one_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && error_q));
