@@ -30,7 +30,7 @@ def test_config_sizes():
     assert cfg.slots(3) == 105
     assert cfg.rounds(3) == 14
     assert cfg.rows == 14
-    assert Config(BINS=2, MAX_DEGREE=1).rounds(1) == 2  # 9 slots over 8 lanes
+    assert Config(BINS=2, MAX_DEGREE=2).rounds(1) == 2  # 9 slots over 8 lanes
     assert Config(MATERIALS=2).slot_groups == 3
 
 
@@ -170,11 +170,23 @@ def test_slot_schedule_interleaves_materials():
 
 def test_horner_hand_example():
     # BINS 2, degree 1: slots 0..2 node (0), 3..5 node (1), 6..8 root; x = (0.5, 0.25)
-    cfg = Config(BINS=2, MAX_DEGREE=1)
+    cfg = Config(BINS=2, MAX_DEGREE=2)
     c = [1000, -64, 0, 2000, 0, 0, 3, 5, -7]
     # m0: 1000 * 0.5 + 2000 * 0.25 + 3 = 1003; m1: rnd(-64 * 32768, 16) = -32 + 5 = -27
     results, overflow = horner(cfg, 1, c, [32768, 16384])
     assert results == [1003, -27, -7] and not overflow
+
+
+def test_horner_interface_worked_example():
+    # BINS 2, degree 2, material 0, x0 = 0x3000 (3.0), x1 = 0xC800 (12.5)
+    cfg = Config(BINS=2, MAX_DEGREE=2)
+    c = [0] * 18
+    for p, value in enumerate([-120000, 250000, 1500000, 40000, -800000, 300000]):
+        c[3 * p] = value
+    results, overflow = horner(cfg, 2, c, [0x3000, 0xC800])
+    assert results[0] == 13066 and not overflow
+    assert output_round(results[0], 4) == (817, False)
+    assert abs(arith.horner_float(cfg, 2, c, [0x3000, 0xC800])[0] - 13066.406) < 1e-3
 
 
 def test_horner_degree2_hand_example():

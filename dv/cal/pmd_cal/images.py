@@ -67,7 +67,6 @@ class ListBuilder:
     """Places table images and their descriptors in a memory (anything with write(addr, bytes))."""
 
     def __init__(self, memory, desc_base, data_base):
-        assert desc_base % 32 == 0 and data_base % 8 == 0
         self.memory = memory
         self.desc_base = desc_base
         self.data_next = data_base

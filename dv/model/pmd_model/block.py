@@ -176,30 +176,35 @@ class Model:
         self.actual = deque()
 
     # REGISTERS
-    def _ranges(self):
+    def _fields(self):
+        """Writable registers: offset -> (field mask, lowest, highest field value)."""
         cfg = self.cfg
-        ranges = {
-            REG_CTRL: (0, 1), REG_IRQ_ENABLE: (0, 0xFF),
-            REG_PIXELS_PER_VIEW: (1, cfg.PIXELS_MAX), REG_ROW_PIXELS: (1, cfg.PIXELS_MAX),
-            REG_VIEW_CLOSE_TIMEOUT: (1, (1 << 24) - 1), REG_DEGREE: (1, cfg.MAX_DEGREE),
-            REG_FLUX_REF: (1, WORD), REG_STARVE_MIN: (0, 0xFFFF), REG_SAT_LEVEL: (0, 0xFFFF),
-            REG_RATE_SHIFT: (0, 16), REG_X_MAX: (0, 0xFFFF), REG_DESC_BASE_LO: (0, WORD),
-            REG_DESC_BASE_HI: (0, WORD), REG_DESC_COUNT: (0, 0xFF), REG_LOAD_CTRL: (0, 3),
-            REG_IRQ_STATUS: (0, 0xFF),
+        word = (WORD, 0, WORD)
+        fields = {
+            REG_CTRL: (0x1, 0, 1), REG_IRQ_STATUS: (0xFF, 0, 0xFF), REG_IRQ_ENABLE: (0xFF, 0, 0xFF),
+            REG_PIXELS_PER_VIEW: (0xFFFF, 1, cfg.PIXELS_MAX),
+            REG_ROW_PIXELS: (0xFFFF, 1, cfg.PIXELS_MAX),
+            REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
+            REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
+            REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF),
+            REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
+            REG_LOAD_CTRL: (0x3, 0, 3),
         }
         for m in range(cfg.MATERIALS):
-            ranges[REG_OUT_SHIFT + 4 * m] = (0, 15)
-        return ranges
+            fields[REG_OUT_SHIFT + 4 * m] = (0xF, 0, 15)
+        return fields
 
     def apb_write(self, addr, data, strb=0xF):
         """One APB write; returns the expected PSLVERR.
 
-        The merged word (old value, PSTRB bytes replaced) must lie in the register's
-        range, with no bit set outside its fields, or the write errors and has no effect.
+        PSTRB merges the written bytes into the register's current value, bits outside
+        its fields are dropped, and a field value out of range makes the write fail with
+        no effect.  Unmapped offsets and read-only registers fail as well.
         """
         addr &= 0xFFC
-        ranges = self._ranges()
-        if addr not in ranges:
+        fields = self._fields()
+        if addr not in fields:
             return True
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
         if addr == REG_IRQ_STATUS:
@@ -208,19 +213,19 @@ class Model:
             old = self.regs[REG_LOAD_CTRL] & 2
         else:
             old = self.regs[addr]
-        merged = (old & ~byte_mask) | (data & byte_mask)
-        low, high = ranges[addr]
-        if not low <= merged <= high:
+        mask, low, high = fields[addr]
+        value = ((old & ~byte_mask) | (data & byte_mask)) & mask
+        if not low <= value <= high:
             return True
         if addr == REG_IRQ_STATUS:
-            self.irq_status &= ~merged
+            self.irq_status &= ~value
         elif addr == REG_LOAD_CTRL:
-            self.regs[addr] = merged & 2
-            if merged & 1:
+            self.regs[addr] = value & 2
+            if value & 1:
                 self.request = True
                 self._try_start()
         else:
-            self.regs[addr] = merged
+            self.regs[addr] = value
         return False
 
     def apb_read(self, addr):
@@ -257,6 +262,9 @@ class Model:
         if addr == REG_ACTIVE_DEGREE:
             params = self.records[self.epoch].params
             return params.degree if params else 0
+        if addr == REG_DESC_BASE_HI:
+            # bits at and above ADDR_W are ignored, whether they read back is not specified
+            return self.regs[addr], WORD >> min(32, max(0, 64 - self.addr_w))
         if addr in self.regs:
             return self.regs[addr]
         if addr in self.counters:
@@ -319,6 +327,7 @@ class Model:
         base = (self.regs[REG_DESC_BASE_LO] | self.regs[REG_DESC_BASE_HI] << 32)
         capture = (base & ((1 << self.addr_w) - 1), self.regs[REG_DESC_COUNT], self._params())
         quiesced = bool(self.regs[REG_LOAD_CTRL] & 2)
+        self.load_result = ListResult()  # ERROR and INDEX clear at the capture
         if quiesced:
             result = self._pass(capture, write=False, check_live=False)
             if result.ok:
