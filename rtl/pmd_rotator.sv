@@ -16,6 +16,7 @@ module pmd_rotator #(
   localparam int unsigned STAGES = $clog2(LANES);
 
   // EXCHANGE SELECTS
+  // The network is the one of the SRAM scheduling chapter, Teaching network.
   // Row r at distance d exchanges with r ^ d when bit log2(d) of (phase + r mod d) is set.
   // Both rows of a pair see the same select, so every stage is a set of 2x2 switches.
   function automatic logic exchange(logic [LANE_W-1:0] phase, int unsigned stage,
