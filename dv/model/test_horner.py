@@ -4,7 +4,7 @@ import pytest
 
 from pmd_model import Config
 from pmd_model.arith import horner, horner_float, output_round
-from pmd_model.check_log import main as check_log_main
+from pmd_model.logcheck import main as check_log_main
 
 BUILDS = [
     (Config(), 3),

@@ -36,8 +36,10 @@ Usage::
 
     model.reset()                        # rst_ni pulse (memory image is kept)
 
-Predictions of registers whose value depends on timing (LOAD_STATUS busy bits,
-STATUS.IN_FLIGHT and STATUS.HOLD) are masked out of ``RegRead.mask``.  Counters that
+Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
+PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a
+view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT is
+predicted from the beats not yet reported to ``check_output``.  Counters that
 follow the output (PIXEL_COUNT, STAT_*) advance with ``check_output``, so they are
 exact once every output beat has been reported.  A loader list runs in the model at
 the instant it is captured, so LOAD_DONE, LOAD_ERROR and LOAD_STATUS.ERROR are
@@ -45,7 +47,8 @@ predicted for the state after the list has ended: read them only after the block
 list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).
 
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
-:mod:`pmd_model.loader`.
+:mod:`pmd_model.loader`.  ``python -m pmd_model.logcheck`` checks the log on every
+count from 1 to 2^20 - 1 against float64.
 """
 
 from .arith import log_l, log_q412  # noqa: F401

@@ -248,7 +248,11 @@ class Model:
         if addr == REG_STATUS:
             status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
                       | int(self.in_flight) << 3 | int(self.quiesce is not None) << 4)
-            return status, STATUS_PREDICTED
+            mask = STATUS_PREDICTED
+            if not self.view_active and self.in_flight:
+                # the last pixel or pad may still wait for its handoff to the rate stage
+                mask &= ~(1 << 2)
+            return status, mask
         if addr == REG_IRQ_STATUS:
             return self.irq_status
         if addr == REG_LOAD_CTRL:
