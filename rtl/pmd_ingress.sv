@@ -54,7 +54,7 @@ module pmd_ingress
   localparam int unsigned RECEIVED_W = 16;
   localparam int unsigned HEADER_W = 64;
   localparam bit TWO_BEAT_HEADER = (CFG.BINS < 4);
-  localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'(2 * CFG.LANES - 1);
+  localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'((CFG.LANES << 1) - 1);
 
   // BEAT DECODE
   logic [HEADER_W-1:0] header_word;
@@ -389,7 +389,7 @@ module pmd_ingress
   else $error("column counter above the row length");
 
   seq_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(seq_q) < 2 * CFG.LANES)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(seq_q) < (CFG.LANES << 1))
   else $error("sequence number out of range");
 
   states_consistent :

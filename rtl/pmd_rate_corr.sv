@@ -39,8 +39,8 @@ module pmd_rate_corr
   localparam int unsigned GAIN_SHIFT = 16;
   localparam int unsigned BIN_SHIFT = 20;
 
-  // Modulo schedule of the multiplier, one period a pixel. With M1 (g2 * dx) in slot 0 and
-  // M2 (t1 * dx) in slot 2, bin products fill slots 4 to PERIOD-1 of their own period and
+  // Modulo schedule of the multiplier, one period a pixel. With M1 (g2 times dx) in slot 0 and
+  // M2 (t1 times dx) in slot 2, bin products fill slots 4 to PERIOD-1 of their own period and
   // slots 1 and 3 of the next. At BINS 2 the period is stretched to 5 so that two pixel
   // contexts still cover a pixel from its handshake to its last count read.
   localparam int unsigned PERIOD = (BINS + 2 > 5) ? BINS + 2 : 5;
@@ -445,7 +445,7 @@ module pmd_rate_corr
 
   rate_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_hit |-> 32'(table_write_i.addr) < 2 * RATE_SEGMENTS)
+      table_hit |-> 32'(table_write_i.addr) < (RATE_SEGMENTS << 1))
   else $error("rate table write address out of range");
 `endif
 
