@@ -1,0 +1,183 @@
+// Log and normalization stage followed by the bad-pixel replacer, with flat ports for cocotb.
+module tb_log_norm
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // corrected pixels
+    input  logic                                    in_valid_i,
+    output logic                                    in_ready_o,
+    input  logic [  seq_width(CFG)-1:0]             in_seq_i,
+    input  logic [pixel_width(CFG)-1:0]             in_index_i,
+    input  logic                                    in_row_end_i,
+    input  logic                                    in_view_first_i,
+    input  logic                                    in_view_last_i,
+    input  logic                                    in_epoch_i,
+    input  logic [          FLAG_W-1:0]             in_flags_i,
+    input  logic [          FLUX_W-1:0]             in_flux_i,
+    input  logic [        CFG.BINS-1:0]             in_starved_i,
+    input  logic [        CFG.BINS-1:0][CORR_W-1:0] in_count_i,
+
+    // line integrals between the two stages
+    output logic                         line_valid_o,
+    output logic                         line_ready_o,
+    output logic [CFG.BINS-1:0][X_W-1:0] line_x_o,
+
+    // cleaned pixels
+    output logic                                 out_valid_o,
+    input  logic                                 out_ready_i,
+    output logic [  seq_width(CFG)-1:0]          out_seq_o,
+    output logic [pixel_width(CFG)-1:0]          out_index_o,
+    output logic                                 out_row_end_o,
+    output logic                                 out_view_first_o,
+    output logic                                 out_view_last_o,
+    output logic                                 out_epoch_o,
+    output logic [          FLAG_W-1:0]          out_flags_o,
+    output logic [        CFG.BINS-1:0][X_W-1:0] out_x_o,
+
+    // epoch records and table writes
+    input logic [                      1:0][FLUX_W-1:0] flux_ref_i,
+    input logic [                      1:0]             select_air_i,
+    input logic [                      1:0]             select_bad_i,
+    input logic                                         table_write_valid_i,
+    input logic [                      2:0]             table_id_i,
+    input logic                                         table_copy_i,
+    input logic [table_addr_width(CFG)-1:0]             table_addr_i,
+    input logic [table_data_width(CFG)-1:0]             table_data_i
+);
+
+  // SIZES
+  localparam int unsigned BINS = CFG.BINS;
+  localparam int unsigned SEQ_W = seq_width(CFG);
+  localparam int unsigned PIX_W = pixel_width(CFG);
+  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
+  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
+
+  // PAYLOADS
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic [PIX_W-1:0]  index;
+    logic              row_end;
+    logic              view_first;
+    logic              view_last;
+    logic              epoch;
+    logic [FLAG_W-1:0] flags;
+  } tag_t;
+
+  typedef struct packed {
+    tag_t                        tag;
+    logic [FLUX_W-1:0]           flux;
+    logic [BINS-1:0]             starved;
+    logic [BINS-1:0][CORR_W-1:0] count;
+  } corr_pixel_t;
+
+  typedef struct packed {
+    tag_t                     tag;
+    logic [BINS-1:0][X_W-1:0] x;
+  } line_pixel_t;
+
+  typedef struct packed {
+    pmd_table_e              table_id;
+    logic                    copy;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [TABLE_DATA_W-1:0] data;
+  } table_write_t;
+
+  // INPUT PACKING
+  corr_pixel_t        corr_pixel;
+  pmd_params_t  [1:0] params;
+  pmd_select_t  [1:0] select;
+  table_write_t       table_write;
+
+  always_comb begin
+    corr_pixel                = '0;
+    corr_pixel.tag.seq        = in_seq_i;
+    corr_pixel.tag.index      = in_index_i;
+    corr_pixel.tag.row_end    = in_row_end_i;
+    corr_pixel.tag.view_first = in_view_first_i;
+    corr_pixel.tag.view_last  = in_view_last_i;
+    corr_pixel.tag.epoch      = in_epoch_i;
+    corr_pixel.tag.flags      = in_flags_i;
+    corr_pixel.flux           = in_flux_i;
+    corr_pixel.starved        = in_starved_i;
+    corr_pixel.count          = in_count_i;
+  end
+
+  always_comb begin
+    params = '0;
+    select = '0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      params[e].flux_ref = flux_ref_i[e];
+      select[e].air      = select_air_i[e];
+      select[e].bad      = select_bad_i[e];
+    end
+  end
+
+  always_comb begin
+    table_write.table_id = pmd_table_e'(table_id_i);
+    table_write.copy     = table_copy_i;
+    table_write.addr     = table_addr_i;
+    table_write.data     = table_data_i;
+  end
+
+  // STAGES
+  line_pixel_t line_pixel;
+  line_pixel_t clean_pixel;
+  logic        line_valid;
+  logic        line_ready;
+
+  pmd_log_norm #(
+      .CFG          (CFG),
+      .corr_pixel_t (corr_pixel_t),
+      .line_pixel_t (line_pixel_t),
+      .table_write_t(table_write_t)
+  ) u_log_norm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .in_valid_i         (in_valid_i),
+      .in_ready_o         (in_ready_o),
+      .in_data_i          (corr_pixel),
+      .out_valid_o        (line_valid),
+      .out_ready_i        (line_ready),
+      .out_data_o         (line_pixel),
+      .params_i           (params),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid_i),
+      .table_write_i      (table_write)
+  );
+
+  pmd_badpix #(
+      .CFG          (CFG),
+      .line_pixel_t (line_pixel_t),
+      .table_write_t(table_write_t)
+  ) u_badpix (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .in_valid_i         (line_valid),
+      .in_ready_o         (line_ready),
+      .in_data_i          (line_pixel),
+      .out_valid_o        (out_valid_o),
+      .out_ready_i        (out_ready_i),
+      .out_data_o         (clean_pixel),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid_i),
+      .table_write_i      (table_write)
+  );
+
+  // OUTPUT UNPACKING
+  assign line_valid_o     = line_valid;
+  assign line_ready_o     = line_ready;
+  assign line_x_o         = line_pixel.x;
+  assign out_seq_o        = clean_pixel.tag.seq;
+  assign out_index_o      = clean_pixel.tag.index;
+  assign out_row_end_o    = clean_pixel.tag.row_end;
+  assign out_view_first_o = clean_pixel.tag.view_first;
+  assign out_view_last_o  = clean_pixel.tag.view_last;
+  assign out_epoch_o      = clean_pixel.tag.epoch;
+  assign out_flags_o      = clean_pixel.tag.flags;
+  assign out_x_o          = clean_pixel.x;
+
+endmodule
