@@ -125,24 +125,19 @@ class Harness:
         self.dut.phase_i.value = self.phase
 
 
-class BankImage:
-    """Python image of the LANES coefficient banks."""
+class CoefficientImage:
+    """Coefficients by group and slot, as the loader writes them."""
 
     def __init__(self, cfg):
         self.cfg = cfg
-        self.banks = [dict() for _ in range(cfg.lanes)]
-
-    def address(self, row, group):
-        return (row << self.cfg.group_w) | group
+        self.slots = {}
 
     def write(self, group, slot, low, high):
-        lanes = self.cfg.lanes
-        row = slot // lanes
-        self.banks[slot % lanes][self.address(row, group)] = low
-        self.banks[(slot + 1) % lanes][self.address(row, group)] = high
+        self.slots[(group, slot)] = low
+        self.slots[(group, slot + 1)] = high
 
-    def read(self, bank, address):
-        return self.banks[bank][address]
+    def read(self, group, slot):
+        return self.slots[(group, slot)]
 
 
 async def load_groups(harness, image, groups):
@@ -157,21 +152,67 @@ async def load_groups(harness, image, groups):
     harness.idle_write()
 
 
-async def run_fetch(dut, cycles):
+class RandomLanes:
+    """Any lane may fetch any row of a live group in any cycle."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+
+    def slot(self, lane, phase, live):
+        if random.random() >= 0.75:
+            return None
+        bank = (lane + phase) % self.cfg.lanes
+        return random.choice(live), random.randrange(self.cfg.rows) * self.cfg.lanes + bank
+
+
+class PixelLanes:
+    """Lanes as the Horner array runs them: a pixel starts on the lane's own phase and
+    fetches its slots in order, ROUNDS(d) * LANES of them."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.group = [None] * cfg.lanes
+        self.next_slot = [0] * cfg.lanes
+        self.length = [0] * cfg.lanes
+
+    def rounds(self, degree):
+        cfg = self.cfg
+        slots = max(cfg.materials, 3) * comb(cfg.bins + degree, degree)
+        return -(-slots // cfg.lanes)
+
+    def slot(self, lane, phase, live):
+        cfg = self.cfg
+        if self.group[lane] is None and (lane + phase) % cfg.lanes == 0 and random.random() < 0.6:
+            self.group[lane] = random.choice(live)
+            self.next_slot[lane] = 0
+            self.length[lane] = self.rounds(random.randint(1, cfg.max_degree)) * cfg.lanes
+        group = self.group[lane]
+        if group is None:
+            return None
+        slot = self.next_slot[lane]
+        assert slot % cfg.lanes == (lane + phase) % cfg.lanes, "testbench left the phase rule"
+        self.next_slot[lane] += 1
+        if self.next_slot[lane] == self.length[lane]:
+            self.group[lane] = None
+        return group, slot
+
+
+async def run_fetch(dut, cycles, policy):
     cfg = Config(dut)
     harness = Harness(dut, cfg)
-    image = BankImage(cfg)
+    image = CoefficientImage(cfg)
     await harness.reset()
     await load_groups(harness, image, range(cfg.groups))
 
     half = cfg.groups // 2
     live = list(range(half))
     loading = list(range(half, cfg.groups))
+    recent = deque([set(), set()], maxlen=3)  # groups read in this cycle and the two before
     pending = deque()
     seen = set()
     checked = 0
+    writes = 0
     swap_at = 300
-    quiet = 0
 
     for _ in range(cycles):
         # check the responses due in this cycle
@@ -184,39 +225,38 @@ async def run_fetch(dut, cycles):
                 f"expected {expected:#x}")
             checked += 1
 
-        # lane requests: lane l reaches bank (l + phase) mod LANES, so its slot k has
-        # k mod LANES equal to that bank
+        # lane requests for slot k reach bank k mod LANES at row k / LANES
         requests = []
+        reading = set()
         for lane in range(cfg.lanes):
-            if random.random() < 0.75:
-                bank = (lane + harness.phase) % cfg.lanes
-                row = random.randrange(cfg.rows)
-                group = random.choice(live)
-                address = image.address(row, group)
-                requests.append(address)
-                pending.append((harness.cycle, lane, harness.phase, image.read(bank, address)))
-                seen.add((harness.phase, lane))
-            else:
+            fetch = policy.slot(lane, harness.phase, live)
+            if fetch is None:
                 requests.append(None)
+                continue
+            group, slot = fetch
+            requests.append(((slot // cfg.lanes) << cfg.group_w) | group)
+            pending.append((harness.cycle, lane, harness.phase, image.read(group, slot)))
+            seen.add((harness.phase, lane))
+            reading.add(group)
+        recent.append(reading)
         harness.drive_requests(requests)
 
-        # loader traffic into groups that no lane reads; swap the sets now and then, with
-        # quiet cycles around the swap because a bank read trails its request by a cycle
+        # Loader traffic goes only into groups that no lane has read in the last three cycles,
+        # because a bank read trails its request by a cycle and a lane keeps its group for a
+        # whole pixel. The live and loading sets swap now and then.
         swap_at -= 1
-        quiet -= 1
         if swap_at == 0:
             live, loading = loading, live
             swap_at = random.randrange(100, 400)
-            quiet = 2
-        if swap_at == 1 or quiet > 0:
-            harness.idle_write()
-        elif random.random() < 0.6:
-            group = random.choice(loading)
+        writable = [group for group in loading if not any(group in cycle for cycle in recent)]
+        if writable and random.random() < 0.6:
+            group = random.choice(writable)
             slot = 2 * random.randrange(cfg.rows * cfg.lanes // 2)
             low = random.getrandbits(COEF_W)
             high = random.getrandbits(COEF_W)
             harness.coef_write(group, slot, low, high)
             image.write(group, slot, low, high)
+            writes += 1
         else:
             harness.idle_write()
         await harness.step()
@@ -235,7 +275,9 @@ async def run_fetch(dut, cycles):
     missing = [(phase, lane) for phase in range(cfg.lanes) for lane in range(cfg.lanes)
                if (phase, lane) not in seen]
     assert not missing, f"phase and lane pairs never exercised: {missing}"
-    dut._log.info(f"LANES {cfg.lanes}: {checked} coefficient reads checked over {cycles} cycles")
+    assert writes > cycles // 4, f"only {writes} loader writes ran beside the fetches"
+    dut._log.info(f"LANES {cfg.lanes}: {checked} coefficient reads checked over {cycles} cycles, "
+                  f"{writes} loader writes beside them")
 
 
 async def run_map(dut, cycles):
@@ -313,7 +355,14 @@ async def run_map(dut, cycles):
 @cocotb.test()
 async def test_fetch_every_phase(dut):
     """Random lane fetches on every phase while the loader writes other groups."""
-    await run_fetch(dut, 6000)
+    await run_fetch(dut, 6000, RandomLanes(Config(dut)))
+
+
+@cocotb.test()
+async def test_fetch_pixel_schedule(dut):
+    """Lanes fetch whole pixels from their own phase, at random degrees, while the loader
+    writes other groups."""
+    await run_fetch(dut, 6000, PixelLanes(Config(dut)))
 
 
 @cocotb.test()
