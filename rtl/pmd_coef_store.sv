@@ -77,7 +77,7 @@ module pmd_coef_store
 
   logic [LANES-1:0]                  read_enable_q;
   logic [LANES-1:0][BANK_ADDR_W-1:0] read_addr_q;
-  logic [      1:0][     LANE_W-1:0] phase_q;  // phase of the read one and two cycles ago
+  logic [      1:0][     LANE_W-1:0] phase_q;  // request phase, one and two cycles late
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,6 +138,7 @@ module pmd_coef_store
   end
 
   // RESPONSE ROTATION
+  // Bank data returns two cycles after its request, so it rotates back with that cycle's phase.
   coef_response_t [LANES-1:0] bank_response;
   coef_response_t [LANES-1:0] lane_response;
   coef_response_t [LANES-1:0] rsp_q;

@@ -94,6 +94,8 @@ module pmd_out_pack
     return shifted + ACC_W'(half);
   endfunction
 
+  // Results are rounded and saturated on arrival so that the buffer keeps 16-bit materials. This
+  // is safe because an epoch's OUT_SHIFT is rewritten only after all of its pixels have left.
   logic   [MATERIALS-1:0][OUT_SHIFT_W-1:0] shift;
   logic   [MATERIALS-1:0][      ACC_W-1:0] rounded;
   logic   [MATERIALS-1:0]                  fits;
