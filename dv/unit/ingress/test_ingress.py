@@ -8,14 +8,23 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 SEED = int(os.environ.get("PMD_SEED", "20250613"))
-BINS = int(os.environ.get("PMD_BINS", "4"))
-LANES = int(os.environ.get("PMD_LANES", "8"))
-PIXELS_MAX = int(os.environ.get("PMD_PIXELS_MAX", "4096"))
+BINS = 4
+LANES = 8
+PIXELS_MAX = 4096
 COUNT_W = 16
 FLAG_PADDED = 5
 TIMEOUT = 24
 WATCHDOG_CYCLES = 20000
 SUM_TRUNCATED, SUM_OVERLONG, SUM_SEQ_GAP, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION = range(5)
+
+
+def configure(dut):
+    """Take the build's sizes from the port widths."""
+    global BINS, LANES, PIXELS_MAX
+    BINS = len(dut.s_axis_tdata) // COUNT_W
+    LANES = (1 << len(dut.pix_seq_o)) // 2
+    PIXELS_MAX = 1 << len(dut.pix_index_o)
+    dut._log.info("BINS %d, LANES %d, PIXELS_MAX %d", BINS, LANES, PIXELS_MAX)
 
 
 class IngressModel:
@@ -327,6 +336,7 @@ async def run_case(dut, seed, views, ready, rec_ready, admit, hold):
 @cocotb.test()
 async def free_flow(dut):
     """Random views with every sink ready, checking each pixel, record and event."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     await run_case(dut, SEED, 60, 100, 100, 100, 0)
 
@@ -334,6 +344,7 @@ async def free_flow(dut):
 @cocotb.test()
 async def backpressure(dut):
     """Random views with stalls from the corrector, the packer, admission and header holds."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for n in range(4):
         await run_case(dut, SEED + 1 + n, 60, 50, 30, 80, 20)
@@ -342,6 +353,7 @@ async def backpressure(dut):
 @cocotb.test()
 async def one_beat_a_cycle(dut):
     """A long view streams one pixel a cycle with no bubbles."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     rng = random.Random(SEED + 9)
     bench = Bench(dut, rng, 100, 100, 100, 0)

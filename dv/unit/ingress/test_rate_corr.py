@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 SEED = int(os.environ.get("PMD_SEED", "20250612"))
-BINS = int(os.environ.get("PMD_BINS", "4"))
+BINS = 4
 COUNT_W = 16
 CORR_W = 20
 COEF_W = 24
@@ -17,6 +17,13 @@ FLAG_STARVED = 0
 FLAG_SATURATED = 1
 FLAG_PADDED = 5
 WATCHDOG_CYCLES = 200000
+
+
+def configure(dut):
+    """Take the number of bins from the port width."""
+    global BINS
+    BINS = len(dut.in_count_i) // COUNT_W
+    dut._log.info("BINS %d", BINS)
 
 
 # REFERENCE FORMULA
@@ -165,8 +172,8 @@ class Bench:
         dut = self.dut
         shift, starve_min, sat_level, copy = params
         for n, (counts, epoch, flags) in enumerate(pixels):
-            seq = n % 16
-            index = n % 256
+            seq = n % (1 << len(dut.in_seq_i))
+            index = n % (1 << len(dut.in_index_i))
             flux = self.rng.randrange(1 << 32)
             await FallingEdge(dut.clk_i)
             while self.rng.randrange(100) >= valid_percent:
@@ -223,6 +230,7 @@ async def run_case(dut, rng, style, shift, starve_min, sat_level, valid_percent,
 @cocotb.test()
 async def random_stalls(dut):
     """Random pixels, tables and parameters, with stalls on input and output."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     rng = random.Random(SEED)
     for shift in (0, 12, 16, rng.randrange(17)):
@@ -235,6 +243,7 @@ async def random_stalls(dut):
 @cocotb.test()
 async def table_end(dut):
     """Totals at, just above and far above the end of the table."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     rng = random.Random(SEED + 1)
     bench = Bench(dut, rng)
@@ -242,25 +251,22 @@ async def table_end(dut):
     tables = [random_segments(rng, "smooth"), random_segments(rng, "smooth")]
     await write_table(dut, 0, tables[0])
     await write_table(dut, 1, tables[1])
-    pixels = []
     for shift in (12, 13, 11):
         dut.rate_shift_i.value = shift
         dut.starve_min_i.value = 1
         dut.sat_level_i.value = 0xFFFF
         dut.rate_copy_i.value = 0
         edge = SEGMENTS << shift
-        totals = [edge - 1, edge, edge + 1, min(edge * 2, BINS * 0xFFFF), BINS * 0xFFFF]
+        totals = [edge - 1, edge, edge + 1, edge * 2, BINS * 0xFFFF]
         pixels = []
         for total in totals:
-            total = min(total, BINS * 0xFFFF)
+            left = min(total, BINS * 0xFFFF)
             counts = []
-            left = total
-            for b in range(BINS):
-                c = min(0xFFFF, left - (BINS - 1 - b) * 0)
-                c = min(c, left)
-                counts.append(c)
-                left -= c
-            counts = counts[::-1] if rng.randrange(2) else counts
+            for _ in range(BINS):
+                counts.append(min(0xFFFF, left))
+                left -= counts[-1]
+            if rng.randrange(2):
+                counts.reverse()
             pixels.append((counts, 0, 0))
         monitor = cocotb.start_soon(bench.monitor(100))
         await bench.drive(pixels, 100, tables, (shift, 1, 0xFFFF, 0))
@@ -274,6 +280,7 @@ async def table_end(dut):
 @cocotb.test()
 async def throughput(dut):
     """Back-to-back pixels with the output always ready: one pixel every BINS + 2 cycles."""
+    configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     rng = random.Random(SEED + 2)
     bench = await run_case(dut, rng, "smooth", 12, 1, 0xFFFF, 100, 100, 200)
