@@ -52,5 +52,23 @@ def error_bound(cfg, degree, out_shift):
     return 0.5 + 0.5 * (cfg.terms(degree) - 1) / (1 << out_shift)
 
 
-__all__ = ["material_reference", "material_error", "worst_material_error", "log_reference",
+__all__ = ["material_reference", "material_error", "worst_material_error", "log_reference", "beats_error",
            "error_bound", "rnd", "sat"]
+
+
+def beats_error(cfg, beats, coefficients):
+    """Worst |out - F / 2^s| over the model's pixel beats (OutBeat with its info).
+
+    Pads and pixels with RANGE or CLIPPED are left out, since the bound assumes no
+    saturation.  Returns (worst LSB, pixels checked).
+    """
+    worst, checked = 0.0, 0
+    for beat in beats:
+        info = beat.info
+        if info.get("kind") != "pixel" or info["flags"] & 0x50:
+            continue
+        reference = material_reference(cfg, info["degree"], coefficients[info["group"]], info["x"],
+                                       info["out_shift"])
+        worst = max([worst] + [abs(o - r) for o, r in zip(info["materials"], reference)])
+        checked += 1
+    return worst, checked
