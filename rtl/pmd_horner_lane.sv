@@ -92,7 +92,6 @@ module pmd_horner_lane
   // STACK
   logic        [ MATERIALS-1:0][MAX_DEGREE-1:0][ACC_W-1:0] stack_q;  // S[m][k+1] at [m][k]
   logic        [ MATERIALS-1:0][MAX_DEGREE-1:0]            empty_q;
-  logic        [ MATERIALS-1:0][     ACC_W-1:0]            result_q;
 
   // STAGE 0
   logic        [     ACC_W-1:0]                            upper;
@@ -317,11 +316,13 @@ module pmd_horner_lane
       : {acc_sum[SUM_W-1], {(ACC_W - 1) {~acc_sum[SUM_W-1]}}};
   assign range_acc = s2_valid_q && !s2_root_q && !acc_fits;
 
+  // The root leaves its result in the first level, which is marked empty for the next pixel. The
+  // next pixel writes that level at the end of the result cycle at the earliest (degree 1).
   always_ff @(posedge clk_i) begin
     for (int unsigned material = 0; material < MATERIALS; material++) begin
       if (s2_valid_q && (s2_material_q == MATERIAL_W'(material))) begin
         if (s2_root_q) begin
-          result_q[material] <= s2_value_q[ACC_W-1:0];
+          stack_q[material][0] <= s2_value_q[ACC_W-1:0];
         end
         for (int unsigned level = 0; level < MAX_DEGREE; level++) begin
           if (!s2_root_q && (s2_depth_q == DEGREE_W'(level + 1))) begin
@@ -394,7 +395,7 @@ module pmd_horner_lane
     result_o.tag = operand_i[emit_set_q].tag;
     result_o.tag.flags[FLAG_RANGE] = operand_i[emit_set_q].tag.flags[FLAG_RANGE] | range_q[emit_set_q];
     for (int unsigned material = 0; material < MATERIALS; material++) begin
-      result_o.acc[material] = result_q[material];
+      result_o.acc[material] = stack_q[material][0];
     end
   end
 
@@ -446,6 +447,10 @@ module pmd_horner_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_o |-> !(walk_active_q && walk_set_q == emit_set_q)
       && !(s1_valid_q && s1_set_q == emit_set_q) && !(s2_valid_q && s2_set_q == emit_set_q));
+
+  result_not_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit_pending_q && !result_valid_o |-> !(s2_valid_q && s2_set_q != emit_set_q && s2_depth_q == 1));
 
   one_result_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_last |-> !emit_pending_q);
