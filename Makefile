@@ -85,8 +85,14 @@ endef
 top_test = $(call cocotb_run,$(1),pmd_top,$(call build_sources,$(2)),$(3),$(DV_PYTHONPATH),\.$(4)$$$$,1,$(5))
 
 # UNIT TESTS
-# One line a unit test, for example:
-# $(eval $(call cocotb_unit,ingress,dv/unit/ingress,tb_ingress,dv/unit/ingress/files.f,test_ingress,))
+# One line a unit test: name, folder, toplevel, file list, python module, simulator options.
+$(eval $(call cocotb_unit,unit.ingress,dv/unit/ingress,tb_ingress,dv/unit/ingress/files_ingress.f,test_ingress,))
+$(eval $(call cocotb_unit,unit.rate_corr,dv/unit/ingress,tb_rate_corr,dv/unit/ingress/files_rate_corr.f,test_rate_corr,))
+$(eval $(call cocotb_unit,unit.log_unit,dv/unit/log,tb_log_unit,dv/unit/log/files.f,test_log,))
+$(eval $(call cocotb_unit,unit.log_norm,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,))
+$(eval $(call cocotb_unit,unit.coef_store,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,))
+$(eval $(call cocotb_unit,unit.horner_lane,dv/unit/horner_lane,tb_horner_lane,dv/unit/horner_lane/files.f,test_horner_lane,))
+$(eval $(call cocotb_unit,unit.cal_loader,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,))
 
 # TOP-LEVEL TESTS
 include dv/top/tests.mk

@@ -6,7 +6,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import (AxiRamRead, AxiReadBus, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
@@ -68,9 +68,8 @@ IRQ_COMMIT_DONE = 1 << 2
 
 FLAG_PADDED = 1 << 5
 
-# The commit is reported to the model at the header accepted in the commit cycle. The interrupt
-# shows the commit a few cycles later, so events reach the model this many cycles late and a header
-# accepted within COMMIT_WINDOW cycles before the interrupt rose is taken as the commit point.
+# The interrupt shows a commit a few cycles after the epoch flips, so events reach the model
+# EVENT_LAG cycles late and the commit is placed among the events of the last COMMIT_WINDOW cycles.
 COMMIT_WINDOW = 4
 EVENT_LAG = 3 * COMMIT_WINDOW
 
@@ -93,7 +92,7 @@ class Testbench:
         self.build = self.config
         self.two_beat_header = bins < 4
 
-        dut.rst_ni.value = 0
+        dut.rst_ni.value = 1
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tuser.value = 0
         dut.s_axis_tdata.value = 0
@@ -123,6 +122,9 @@ class Testbench:
         self.output_beats = 0
         self.output_log = []
         self.input_beats = 0
+        self.sent_beats = 0
+        self.header_cycles = []
+        self.trailer_cycles = []
         self.in_reset = True
         self.reset_release_samples = 0
         self.last_irq = 0
@@ -135,6 +137,7 @@ class Testbench:
         # the second cycle on, so that this one check does not fail every test.
         self.check_first_rready = False
         self.deferred_errors = []
+        self.check_reads = True
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -212,7 +215,8 @@ class Testbench:
                 write = (address, int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
             else:
                 write = None
-                events.append((cycle, "read", (address, int(dut.s_apb_prdata.value), pslverr)))
+                kind = "read" if self.check_reads else "unchecked read"
+                events.append((cycle, kind, (address, int(dut.s_apb_prdata.value), pslverr)))
         else:
             write = None
 
@@ -223,6 +227,8 @@ class Testbench:
                 tuser = int(dut.s_axis_tuser.value)
                 events.append((cycle, "in", (tdata, tuser)))
                 self.input_beats += 1
+                if tuser:
+                    self.header_cycles.append(cycle)
                 self.accepted_log.append((cycle, tuser, tdata))
             else:
                 events.append((cycle, "stall", None))
@@ -238,6 +244,8 @@ class Testbench:
             if dut.m_axis_tready.value:
                 events.append((cycle, "out", (tdata, tlast)))
                 self.output_beats += 1
+                if tlast:
+                    self.trailer_cycles.append(cycle)
                 self.previous_output = None
             else:
                 self.previous_output = (tdata, tlast)
@@ -290,17 +298,20 @@ class Testbench:
             self.outstanding_reads -= 1
 
     def _place_commit(self, cycle):
+        # The flip happened within the window before the interrupt. A commit with no view active
+        # comes before every beat in the window, and one taken at a header comes before that
+        # header, so the commit goes before the earliest input beat of the window. The model
+        # defers a commit that it sees while a view is active to that view's end.
         first = cycle - COMMIT_WINDOW
         position = len(self.events)
         commit_cycle = cycle - 1
         for index in range(len(self.events) - 1, -1, -1):
-            event_cycle, kind, payload = self.events[index]
+            event_cycle, kind, _ = self.events[index]
             if event_cycle < first:
                 break
-            if kind == "in" and payload[1]:
+            if kind == "in":
                 position = index
                 commit_cycle = event_cycle
-                break
         self.events.insert(position, (commit_cycle, "commit", None))
         self.commits_seen += 1
         self.commit_cycles.append(cycle)
@@ -380,6 +391,9 @@ class Testbench:
 
     async def start(self):
         """Power-on reset, then the interrupt setup that the commit watch needs."""
+        # A real falling edge before the first clock edge, as a random start state has no event
+        await Timer(100, unit="ps")
+        self.dut.rst_ni.value = 0
         self.dut.m_axis_tready.value = 1
         self.set_read_latency(0.3, burst=6)
         await self.reset(8)
@@ -394,8 +408,13 @@ class Testbench:
     async def write(self, address, data, strobe=-1, error=False):
         await self.apb.write(address, data, strb=strobe, error_expected=error)
 
-    async def read(self, address, error=False):
-        return await self.apb.read(address, error_expected=error)
+    async def read(self, address, error=False, check=True):
+        """An APB read; the monitor compares it with the model unless check is False."""
+        self.check_reads = check
+        try:
+            return await self.apb.read(address, error_expected=error)
+        finally:
+            self.check_reads = True
 
     async def check_registers(self, addresses):
         """Read registers; the monitor compares each with the model."""
@@ -452,11 +471,15 @@ class Testbench:
         return commits
 
     async def wait_list_end(self, limit=200_000, poll=16):
-        """Poll LOAD_STATUS until no list is requested, held or running; returns it."""
+        """Poll LOAD_STATUS until no list is requested, held or running; returns it.
+
+        The model predicts ERROR and INDEX for the state after the list, so only the read
+        after the end is compared with it.
+        """
         for _ in range(limit // poll):
-            status = await self.read(LOAD_STATUS)
+            status = await self.read(LOAD_STATUS, check=False)
             if not status & LOAD_BUSY:
-                return status
+                return await self.read(LOAD_STATUS)
             await self.cycles(poll)
         raise TestbenchError(f"LOAD_STATUS still busy after {limit} cycles")
 
@@ -499,6 +522,7 @@ class Testbench:
         width = 2 * self.build.BINS
         frame = AxiStreamFrame(tdata.to_bytes(width, "little"), tuser=tuser)
         self.source.send_nowait(frame)
+        self.sent_beats += 1
 
     def send_view(self, view, flux, pixels):
         for tdata, tuser in self.header_beats(view, flux):

@@ -310,3 +310,70 @@ async def test_flux_normalization(dut):
             worst = max(worst, abs(value - truth[p][m] * 4096))
     tb.log.info("largest line-integral error over all flux ratios: %.2f LSB", worst)
     assert worst <= 4, f"line integral off by {worst:.1f} LSB of Q4.12 under a varying flux"
+
+
+# MATERIAL ACCURACY
+async def material_accuracy(dut, degree, seed):
+    """Outputs within 2 LSB of the float64 polynomial on the same x, up to x = 0xFFFF."""
+    tb = Testbench(dut, seed=seed)
+    await tb.start()
+    config = tb.config
+    calibration = cal.make(config, seed, degree=degree, groups=1, bad=set())
+    params = calibration.params()
+    out_shift = params["out_shift"]
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    stream = Stream(tb, calibration, seed)
+
+    # deep line integrals (x above 8.0, so counts of a few) and starved bins (x = 0xFFFF)
+    rng = np.random.default_rng(seed)
+    views = []
+    for view in range(3):
+        pixels = stream.pixels(256)
+        for p in range(256):
+            if p % 4 == 1:
+                pixels[p] = [int(c) for c in rng.integers(3, 12, size=config.BINS)]
+            elif p % 4 == 2:
+                pixels[p][p % config.BINS] = 0
+        views.append(pixels)
+        stream.view(256, pixels=pixels)
+    await tb.finish()
+
+    beats = [tdata for tdata, tlast in tb.output_log if not tlast]
+    assert len(beats) == 3 * 256
+    worst, checked, skipped, deep = 0.0, 0, 0, 0
+    for index, tdata in enumerate(beats):
+        counts = views[index // 256][index % 256]
+        p = index % 256
+        x = cal.pmd_cal.generate.front_end([counts], calibration.air[p], calibration.rate,
+                                           calibration.rate_shift, stream.flux_ref,
+                                           calibration.flux_ref)[0]
+        flags = (tdata >> (16 * config.MATERIALS)) & 0xFF
+        reference = cal.pmd_cal.material_reference(config, degree, calibration.coefficients[calibration.groups[p]],
+                                                   x, out_shift)
+        if flags & 0x10:  # RANGE: a saturation inside the polynomial voids the bound
+            skipped += 1
+            continue
+        deep += int(max(x) >= 0x8000)
+        for m in range(config.MATERIALS):
+            value = (tdata >> (16 * m)) & 0xFFFF
+            value -= (value & 0x8000) << 1
+            if abs(reference[m]) > 32767:
+                continue
+            error = abs(value - reference[m])
+            worst = max(worst, error)
+            checked += 1
+    tb.log.info("degree %d: worst material error %.3f LSB over %d outputs (%d pixels with x >= 8.0, "
+                "%d pixels with RANGE left out)", degree, worst, checked, deep, skipped)
+    assert checked > 0 and deep > 0
+    assert worst < 2.0, f"material error {worst:.3f} LSB at degree {degree}"
+
+
+@cocotb.test()
+async def test_accuracy_degree1(dut):
+    await material_accuracy(dut, 1, 16)
+
+
+@cocotb.test()
+async def test_accuracy_degree3(dut):
+    await material_accuracy(dut, 3, 17)

@@ -2,6 +2,18 @@
 TOP_DEFAULT_TESTS := registers first_load_back_to_back input_gaps output_backpressure \
   malformed_views idle_close_short_view bad_pixel_ends_truncated_view zero_count_bin \
   full_scale_counts bad_pixel_row_ends reset_mid_view reset_mid_load stall_beyond_timeout \
-  flux_normalization
+  flux_normalization accuracy_degree1 accuracy_degree3
 $(foreach test,$(TOP_DEFAULT_TESTS),$(eval $(call top_test,top.$(test),default,test_top,test_$(test),)))
 $(eval $(call top_test,top.random_start,default,test_top,test_random_start,$(call sim_random_state,7,pmd_top)))
+
+TOP_LOADER_TESTS := second_full_load_under_traffic air_reload_under_traffic live_group_refused \
+  start_while_commit_pending commit_at_last_pixel empty_list table_bursts_readback \
+  multigroup_degree3 quiesced_reload
+$(foreach test,$(TOP_LOADER_TESTS),$(eval $(call top_test,loader.$(test),default,test_loader,test_$(test),)))
+
+$(eval $(call top_test,bins2.build_views,bins2,test_builds,test_build_views,))
+$(eval $(call top_test,bins2.two_beat_headers,bins2,test_builds,test_two_beat_headers,))
+$(eval $(call top_test,bins2.build_degree2,bins2,test_builds,test_build_degree2,))
+$(eval $(call top_test,bins6.build_views,bins6,test_builds,test_build_views,))
+$(eval $(call top_test,bins6.build_degree2,bins6,test_builds,test_build_degree2,))
+$(eval $(call top_test,throughput,default,test_throughput,test_throughput,))
