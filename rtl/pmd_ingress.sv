@@ -139,9 +139,10 @@ module pmd_ingress
   // a short view is padded even under a header hold, because the hold waits for the view to end
   assign pad_start = header_beat && view_open_q && !flux_wait_q && !closing_q && !view_full;
 
-  assign idle_next = idle_count_q + 1'b1;
+  // at or above, so that a timeout lowered under an idle view still closes it
+  assign idle_next = (idle_count_q == '1) ? idle_count_q : idle_count_q + 1'b1;
   assign idle_fire = view_open_q && !closing_q && !s_axis_tvalid_i &&
-      (idle_next == close_timeout_i);
+      (idle_next >= close_timeout_i);
 
   assign pixel_admit = pixel_beat && view_open_q && !flux_wait_q && !closing_q && !view_full &&
       out_free;
