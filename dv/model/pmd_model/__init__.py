@@ -36,6 +36,18 @@ Usage::
 
     model.reset()                        # rst_ni pulse (memory image is kept)
 
+Events are reported in the order the block saw them.  Within one cycle, report the
+stream beats before an APB write of that cycle (a beat accepted in the cycle that
+clears CTRL.ENABLE is legal).  ``commit_observed`` goes before the header beat whose
+acceptance applied the commit; otherwise it goes where no view is active, or, while a
+view is active, anywhere before the header or timeout that ends it (the model then
+applies it there, and a pixel beat in between is an error).  The idle timeout closes
+a view once ``stream_idle`` has counted VIEW_CLOSE_TIMEOUT cycles, so a beat after
+exactly that many idle cycles finds the view closed.  A list is captured when its
+START is written, or when the commit that held it is observed, so staging registers
+and the memory image must not change between START and the block's first descriptor
+read.
+
 Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
 PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a
 view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT is
