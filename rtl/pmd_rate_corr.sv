@@ -413,6 +413,13 @@ module pmd_rate_corr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ))
+  else $error("input pixel changed while stalled");
+
   output_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
