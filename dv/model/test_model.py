@@ -1,5 +1,4 @@
 import functools
-import struct
 import zlib
 
 import numpy as np

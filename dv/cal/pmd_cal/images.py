@@ -3,8 +3,6 @@
 import struct
 import zlib
 
-from pmd_model.arith import slot_schedule  # noqa: F401  (slot order of the images)
-
 RATE = 0
 AIR = 1
 BAD = 2

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from pmd_model.arith import postorder, rnd, sat
+from pmd_model.arith import postorder
 
 
 def material_reference(cfg, degree, slots, x, out_shift):
@@ -51,9 +51,6 @@ def error_bound(cfg, degree, out_shift):
     """The specified bound on |out - F/2^s| without saturation."""
     return 0.5 + 0.5 * (cfg.terms(degree) - 1) / (1 << out_shift)
 
-
-__all__ = ["material_reference", "material_error", "worst_material_error", "log_reference", "beats_error",
-           "error_bound", "rnd", "sat"]
 
 
 def beats_error(cfg, beats, coefficients):

@@ -1,7 +1,7 @@
 """Transaction-level model of the whole block, driven by port-level events."""
 
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from typing import NamedTuple
 
 from . import arith
@@ -9,7 +9,7 @@ from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FL
                     FLAG_STARVED, PAD_FLAGS, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION, SUM_OVERLONG,
                     SUM_PIXEL_FLAGS, SUM_SEQ_GAP, SUM_TRUNCATED)
 from .config import Config
-from .loader import (ERR_LOST, MAP, OK, EpochRecord, ListResult, Params, Tables, next_record,
+from .loader import (ERR_LOST, EpochRecord, ListResult, Params, Tables, next_record,
                      run_list)
 
 # INTERRUPT BITS
@@ -108,7 +108,6 @@ class _View:
     waiting: _Pixel = None
     open: bool = True
     flux_pending: bool = False
-    extra: dict = field(default_factory=dict)
 
     @property
     def active(self):
