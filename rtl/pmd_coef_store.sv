@@ -253,6 +253,10 @@ module pmd_coef_store
     a_read_write_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(read_enable_q[bank] && bank_write[bank] && read_addr_q[bank] == write_addr));
+
+    a_read_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_enable_q[bank] |-> 32'(read_addr_q[bank][BANK_ADDR_W-1:GROUP_W]) < ROWS);
   end
 
   a_map_port_free :
