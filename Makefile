@@ -114,7 +114,9 @@ test: $(RUN_TARGETS)
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/summary.txt $(RUNS)
 
 # FORMAL
-FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
+FORMAL_JOBS := $(basename $(notdir $(FORMAL_FILES)))
+formal_file = $(filter %/$(1).sby,$(FORMAL_FILES))
 .PHONY: $(addprefix formal-,$(FORMAL_JOBS))
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
@@ -122,7 +124,7 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "  PROVE $*"
-	@sby -f -d $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	@sby -f --prefix $(BUILD)/formal/$* $(call formal_file,$*) > $(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/formal/$*.log; echo "proof failed: $*"; exit 1; }
 
 # PROTOCOL MODEL (outside CI)
