@@ -37,6 +37,8 @@ module pmd_cal_fetch #(
 
   // BURST STATE
   logic [ADDR_W-1:PAGE_W] page_q;
+  logic [ADDR_W-1:PAGE_W] page_next_q;
+  logic                   fresh_q;
   logic [   OFFSET_W-1:0] offset_q;
   logic [     BEAT_W-1:0] remaining_q;
   logic [    COUNT_W-1:0] outstanding_q;
@@ -61,7 +63,7 @@ module pmd_cal_fetch #(
     offset_next = {1'b0, offset_q} + (OFFSET_W + 1)'(length);
   end
 
-  assign issue = (remaining_q != '0) && !stop_i && (!arvalid_q || m_axi_arready_i) &&
+  assign issue = (remaining_q != '0) && !stop_i && !fresh_q && (!arvalid_q || m_axi_arready_i) &&
       (outstanding_q < COUNT_W'(OUTSTANDING));
 
   // ADDRESS CHANNEL
@@ -84,7 +86,7 @@ module pmd_cal_fetch #(
         offset_q    <= offset_next[OFFSET_W-1:0];
         remaining_q <= remaining_q - BEAT_W'(length);
         if (offset_next[OFFSET_W]) begin
-          page_q <= page_q + 1'b1;
+          page_q <= page_next_q;
         end
       end
 
@@ -95,6 +97,19 @@ module pmd_cal_fetch #(
       end else if (m_axi_arready_i) begin
         arvalid_q <= 1'b0;
       end
+    end
+  end
+
+  // The next page is registered to keep the incrementer off the burst-length path.
+  // It is one cycle stale after a start or a crossing, so no burst is issued in the
+  // cycle after a start, and the next crossing is at least 32 bursts later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_next_q <= '0;
+      fresh_q     <= 1'b0;
+    end else begin
+      page_next_q <= page_q + 1'b1;
+      fresh_q     <= start_i;
     end
   end
 
@@ -148,6 +163,10 @@ module pmd_cal_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_arvalid_o |->
       ({1'b0, m_axi_araddr_o[PAGE_W-1:3]} + 10'(m_axi_arlen_o) + 10'd1) <= 10'd512);
+
+  a_page_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && offset_next[OFFSET_W] |-> page_next_q == page_q + 1'b1);
 
   a_burst_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -104,6 +104,7 @@ module pmd_cal_loader
   localparam int unsigned BEAT_W = $clog2((MAX_BYTES >> BEAT_SHIFT) + 1);
   localparam int unsigned DESC_BEATS = 4;
   localparam int unsigned DESC_SHIFT = 5;  // 32 bytes a descriptor
+  localparam int unsigned PAGE_SHIFT = 12;
 
   // CONTROL STATE
   typedef enum logic [3:0] {
@@ -120,61 +121,63 @@ module pmd_cal_loader
     S_REPORT
   } state_e;
 
-  state_e                         state_q;
-  logic                           rready_q;
+  state_e                                    state_q;
+  logic                                      rready_q;
 
   // list captured at start
-  logic            [  ADDR_W-1:0] list_base_q;
-  logic            [         7:0] list_count_q;
-  logic            [DEGREE_W-1:0] degree_q;
-  logic                           quiesce_q;
-  logic                           write_pass_q;
-  logic            [  SLOT_W-1:0] slot_last_q;  // last even slot of a padded group
-  logic            [  ADDR_W-1:0] desc_addr_q;
-  logic            [         7:0] index_q;
+  logic            [    ADDR_W-1:DESC_SHIFT] list_base_q;
+  logic            [                    7:0] list_count_q;
+  logic            [           DEGREE_W-1:0] degree_q;
+  logic                                      quiesce_q;
+  logic                                      write_pass_q;
+  logic            [             SLOT_W-1:0] slot_last_q;  // last even slot of a padded group
+  logic            [    ADDR_W-1:PAGE_SHIFT] desc_page_q;
+  logic            [    ADDR_W-1:PAGE_SHIFT] desc_page_next_q;
+  logic            [PAGE_SHIFT-1:DESC_SHIFT] desc_slot_q;
+  logic            [                    7:0] index_q;
 
   // current descriptor
-  logic            [         2:0] desc_type_q;
-  logic                           desc_reserved_q;
-  logic            [         7:0] desc_first_q;
-  logic            [         7:0] desc_groups_q;
-  logic            [        31:0] desc_length_q;
-  logic            [  ADDR_W-1:0] desc_source_q;
-  logic                           desc_misaligned_q;
-  logic            [        31:0] desc_crc_q;
-  logic                           length_ok_q;
+  logic            [                    2:0] desc_type_q;
+  logic                                      desc_reserved_q;
+  logic            [                    7:0] desc_first_q;
+  logic            [                    7:0] desc_groups_q;
+  logic            [                   31:0] desc_length_q;
+  logic            [             ADDR_W-1:0] desc_source_q;
+  logic                                      desc_misaligned_q;
+  logic            [                   31:0] desc_crc_q;
+  logic                                      length_ok_q;
 
   // data stream
-  logic                           beat_valid_q;
-  logic            [        63:0] beat_data_q;
-  logic                           beat_error_q;
-  logic                           beat_last_q;
-  logic            [  BEAT_W-1:0] beat_index_q;
-  logic            [  BEAT_W-1:0] last_index_q;
+  logic                                      beat_valid_q;
+  logic            [                   63:0] beat_data_q;
+  logic                                      beat_error_q;
+  logic                                      beat_last_q;
+  logic            [             BEAT_W-1:0] beat_index_q;
+  logic            [             BEAT_W-1:0] last_index_q;
 
   // results
-  logic                           list_start;
-  logic                           crc_good;
-  logic            [  GROUPS-1:0] range;
-  logic                           live;
-  logic                           invalid;
-  logic            [  GROUPS-1:0] map_mask;
-  pmd_select_t                    tables_q;
-  pmd_load_error_e                fault_q;
-  logic                           hold_q;
-  logic                           done_q;
-  logic                           error_q;
-  logic                           lost_q;
-  pmd_load_error_e                error_code_q;
-  logic            [         7:0] error_index_q;
+  logic                                      list_start;
+  logic                                      crc_good;
+  logic            [             GROUPS-1:0] range;
+  logic                                      live;
+  logic                                      invalid;
+  logic            [             GROUPS-1:0] map_mask;
+  pmd_select_t                               tables_q;
+  pmd_load_error_e                           fault_q;
+  logic                                      hold_q;
+  logic                                      done_q;
+  logic                                      error_q;
+  logic                                      lost_q;
+  pmd_load_error_e                           error_code_q;
+  logic            [                    7:0] error_index_q;
 
 
   // FETCH ENGINE
-  logic                           fetch_start;
-  logic            [  ADDR_W-1:0] fetch_addr;
-  logic            [  BEAT_W-1:0] fetch_beats;
-  logic                           fetch_idle;
-  logic                           burst_done;
+  logic                                      fetch_start;
+  logic            [             ADDR_W-1:0] fetch_addr;
+  logic            [             BEAT_W-1:0] fetch_beats;
+  logic                                      fetch_idle;
+  logic                                      burst_done;
 
   assign burst_done = m_axi_rvalid_i && rready_q && m_axi_rlast_i;
 
@@ -228,8 +231,8 @@ module pmd_cal_loader
   logic [       8:0] group_end;
   logic [      31:0] coef_length;
   logic [      31:0] expected_length;
-  logic              type_error;
-  logic              group_error;
+  logic              type_error;  // registered
+  logic              group_error;  // registered
   logic              writing;
   logic [SLOT_W-1:0] slot_last;
 
@@ -259,16 +262,19 @@ module pmd_cal_loader
     endcase
   end
 
-  assign type_error = (desc_type_q > TABLE_COEF) || desc_reserved_q;
-  assign group_error = (desc_type_q == TABLE_COEF) &&
-      ((desc_groups_q == '0) || (group_end > 9'(GROUPS)));
 
-  // Range, length and live flags are registered from the first descriptor beat,
-  // which arrives at least three cycles before the checks read them.
+  // The check flags are registered from the first descriptor beat, which arrives at
+  // least three cycles before the checks read them. The group range and live flags
+  // follow one and two cycles later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      type_error  <= 1'b0;
+      group_error <= 1'b0;
       length_ok_q <= 1'b0;
     end else begin
+      type_error <= (desc_type_q > TABLE_COEF) || desc_reserved_q;
+      group_error <= (desc_type_q == TABLE_COEF) &&
+          ((desc_groups_q == '0) || (group_end > 9'(GROUPS)));
       length_ok_q <= desc_length_q == expected_length;
     end
   end
@@ -318,7 +324,7 @@ module pmd_cal_loader
 
   always_comb begin
     fetch_start = 1'b0;
-    fetch_addr  = desc_addr_q;
+    fetch_addr  = {desc_page_q, desc_slot_q, DESC_SHIFT'(0)};
     fetch_beats = BEAT_W'(DESC_BEATS);
     if (state_q == S_DESC_ISSUE) begin
       fetch_start = 1'b1;
@@ -338,7 +344,8 @@ module pmd_cal_loader
       quiesce_q    <= 1'b0;
       write_pass_q <= 1'b0;
       slot_last_q  <= '0;
-      desc_addr_q  <= '0;
+      desc_page_q  <= '0;
+      desc_slot_q  <= '0;
       index_q      <= '0;
       fault_q      <= LOAD_OK;
       hold_q       <= 1'b0;
@@ -356,13 +363,14 @@ module pmd_cal_loader
       unique case (state_q)
         S_IDLE: begin
           if (start_i) begin
-            list_base_q  <= desc_base_i[ADDR_W-1:0];
+            list_base_q  <= desc_base_i[ADDR_W-1:DESC_SHIFT];
             list_count_q <= desc_count_i;
             degree_q     <= degree_i;
             quiesce_q    <= quiesce_i;
             write_pass_q <= 1'b0;
             slot_last_q  <= slot_last;
-            desc_addr_q  <= desc_base_i[ADDR_W-1:0];
+            desc_page_q  <= desc_base_i[ADDR_W-1:PAGE_SHIFT];
+            desc_slot_q  <= desc_base_i[PAGE_SHIFT-1:DESC_SHIFT];
             index_q      <= '0;
             if (desc_count_i == '0) begin
               state_q <= S_END;
@@ -390,7 +398,12 @@ module pmd_cal_loader
           end
         end
 
+        // the descriptor burst is complete, so its address can step on
         S_CHECK: begin
+          desc_slot_q <= desc_slot_q + 1'b1;
+          if (desc_slot_q == '1) begin
+            desc_page_q <= desc_page_next_q;
+          end
           if (check_ok) begin
             state_q <= S_DATA;
           end else begin
@@ -421,9 +434,8 @@ module pmd_cal_loader
             index_q <= list_count_q;
             state_q <= S_END;
           end else begin
-            index_q     <= index_q + 1'b1;
-            desc_addr_q <= desc_addr_q + ADDR_W'(32'd1 << DESC_SHIFT);
-            state_q     <= S_DESC_ISSUE;
+            index_q <= index_q + 1'b1;
+            state_q <= S_DESC_ISSUE;
           end
         end
 
@@ -451,10 +463,10 @@ module pmd_cal_loader
 
         S_HOLD: begin
           if (hold_granted_i) begin
-            write_pass_q <= 1'b1;
-            desc_addr_q  <= list_base_q;
-            index_q      <= '0;
-            state_q      <= (list_count_q == '0) ? S_END : S_DESC_ISSUE;
+            write_pass_q               <= 1'b1;
+            {desc_page_q, desc_slot_q} <= list_base_q;
+            index_q                    <= '0;
+            state_q                    <= (list_count_q == '0) ? S_END : S_DESC_ISSUE;
           end
         end
 
@@ -474,6 +486,17 @@ module pmd_cal_loader
           state_q <= S_IDLE;
         end
       endcase
+    end
+  end
+
+  // The next descriptor page is registered to keep its incrementer off the state
+  // decode. It is stale for one cycle after a page change, and the page is stepped
+  // again only in a later S_CHECK.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_page_next_q <= '0;
+    end else begin
+      desc_page_next_q <= desc_page_q + 1'b1;
     end
   end
 
@@ -616,6 +639,10 @@ module pmd_cal_loader
   assign map_mask_o       = map_mask;
 
   // ASSERTIONS
+  a_desc_page_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == S_CHECK |-> desc_page_next_q == desc_page_q + 1'b1);
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE && !done_q);
 
