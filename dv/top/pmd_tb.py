@@ -1,5 +1,6 @@
 import collections
 import inspect
+import logging
 import os
 import random
 
@@ -105,6 +106,8 @@ class Testbench:
                               reset_active_level=False, size=RAM_SIZE)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk_i, timeout_max=-1)
         self.apb.return_int = True
+        for component in (self.source, self.sink, self.ram, self.apb):
+            component.log.setLevel(logging.WARNING)
         self.ram_next = 0x1000
 
         self.model = Model(self.config, self._memory_read, resp_error=self._resp_error)
@@ -137,7 +140,7 @@ class Testbench:
         # the second cycle on, so that this one check does not fail every test.
         self.check_first_rready = False
         self.deferred_errors = []
-        self.check_reads = True
+        self.read_checks = collections.deque()
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -215,7 +218,8 @@ class Testbench:
                 write = (address, int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
             else:
                 write = None
-                kind = "read" if self.check_reads else "unchecked read"
+                check = self.read_checks.popleft() if self.read_checks else True
+                kind = "read" if check else "unchecked read"
                 events.append((cycle, kind, (address, int(dut.s_apb_prdata.value), pslverr)))
         else:
             write = None
@@ -410,11 +414,8 @@ class Testbench:
 
     async def read(self, address, error=False, check=True):
         """An APB read; the monitor compares it with the model unless check is False."""
-        self.check_reads = check
-        try:
-            return await self.apb.read(address, error_expected=error)
-        finally:
-            self.check_reads = True
+        self.read_checks.append(check)
+        return await self.apb.read(address, error_expected=error)
 
     async def check_registers(self, addresses):
         """Read registers; the monitor compares each with the model."""
@@ -533,6 +534,7 @@ class Testbench:
     def set_input_gaps(self, probability, burst=1):
         if probability <= 0:
             self.source.clear_pause_generator()
+            self.source.pause = False
             return
         rng = random.Random(self.random.random())
 
@@ -564,12 +566,14 @@ class Testbench:
         for channel in (self.ram.ar_channel, self.ram.r_channel):
             if probability <= 0:
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(self._pauses(probability, burst))
 
     def set_backpressure(self, probability, burst=1):
         if probability <= 0:
             self.sink.clear_pause_generator()
+            self.sink.pause = False
             return
         rng = random.Random(self.random.random())
 

@@ -267,6 +267,7 @@ async def test_stall_beyond_timeout(dut):
     await tb.cycles(3000)
     tb.sink.pause = False
     stream.view(256)
+    stream.view(256)
     while tb.input_beats < 2 * 257 + 100:
         await RisingEdge(dut.clk_i)
     await tb.write(CTRL, 0)
