@@ -122,7 +122,6 @@ module pmd_cal_loader
   } state_e;
 
   state_e                                    state_q;
-  logic                                      rready_q;
 
   // list captured at start
   logic            [    ADDR_W-1:DESC_SHIFT] list_base_q;
@@ -179,7 +178,7 @@ module pmd_cal_loader
   logic                                      fetch_idle;
   logic                                      burst_done;
 
-  assign burst_done = m_axi_rvalid_i && rready_q && m_axi_rlast_i;
+  assign burst_done = m_axi_rvalid_i && m_axi_rlast_i;
 
   pmd_cal_fetch #(
       .ADDR_W     (ADDR_W),
@@ -209,14 +208,12 @@ module pmd_cal_loader
   // READ DATA REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q     <= 1'b0;
       beat_valid_q <= 1'b0;
       beat_data_q  <= '0;
       beat_error_q <= 1'b0;
       beat_last_q  <= 1'b0;
     end else begin
-      rready_q     <= 1'b1;
-      beat_valid_q <= m_axi_rvalid_i && rready_q;
+      beat_valid_q <= m_axi_rvalid_i;
       if (m_axi_rvalid_i) begin
         beat_data_q  <= m_axi_rdata_i;
         beat_error_q <= m_axi_rresp_i != 2'b00;
@@ -225,7 +222,9 @@ module pmd_cal_loader
     end
   end
 
-  assign m_axi_rready_o = rready_q;
+  // RREADY follows the synchronized reset itself, so it is high from the first
+  // cycle out of reset and every beat is taken.
+  assign m_axi_rready_o = rst_ni;
 
   // DESCRIPTOR CHECKS
   logic [       8:0] group_end;
@@ -645,9 +644,6 @@ module pmd_cal_loader
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE && !done_q);
-
-  a_rready_high :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rready_q |=> m_axi_rready_o);
 
   a_rid_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid_i |-> m_axi_rid_i == '0);

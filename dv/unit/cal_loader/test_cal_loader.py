@@ -334,10 +334,10 @@ class Bench:
         dut.active_mask_i.value = 0
         dut.calibrated_i.value = 0
         dut.hold_granted_i.value = 0
+        cocotb.start_soon(self._monitor())
         await ClockCycles(dut.clk_i, 4)
         dut.rst_ni.value = 1
         await ClockCycles(dut.clk_i, 2)
-        cocotb.start_soon(self._monitor())
 
     async def _monitor(self):
         dut = self.dut
@@ -345,10 +345,12 @@ class Bench:
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
+            if int(dut.m_axi_rready.value) != int(dut.rst_ni.value):
+                self.protocol_errors.append("RREADY differs from the reset state")
             if int(dut.rst_ni.value) == 0:
+                if int(dut.m_axi_arvalid.value):
+                    self.protocol_errors.append("ARVALID in reset")
                 continue
-            if int(dut.m_axi_rready.value) != 1:
-                self.protocol_errors.append("RREADY low out of reset")
             if int(dut.write_valid_o.value):
                 self.writes.append(
                     (
