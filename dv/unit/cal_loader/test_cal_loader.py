@@ -310,6 +310,7 @@ class Bench:
         self.ar_log = []
         self.outstanding = 0
         self.max_outstanding = 0
+        self.outstanding_at_error = []
         self.protocol_errors = []
         self.calibrated = False
         self.active_select = 0
@@ -371,6 +372,8 @@ class Bench:
                 if beats > 16 or int(dut.m_axi_arsize.value) != 3 or int(dut.m_axi_arburst.value) != 1:
                     self.protocol_errors.append(f"bad burst at {addr:#x}")
             arvalid_prev = bool(int(dut.m_axi_arvalid.value)) and not int(dut.m_axi_arready.value)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rresp.value):
+                self.outstanding_at_error.append(self.outstanding)
             if int(dut.m_axi_rvalid.value) and not int(dut.busy_o.value):
                 self.protocol_errors.append("read beat while no list runs")
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rlast.value):
@@ -656,9 +659,12 @@ async def test_data_errors(dut):
     coef_wrong.crc = zlib.crc32(coef_wrong.data) ^ 1
     cases.append(("coef crc", lay_out([coef_wrong], 0x60000), None))
     for label, descs, faults in cases:
+        bench.outstanding_at_error = []
         expected, got = await bench.run_list(descs, 0x2000, degree, faults=faults)
         bench.check(expected, got, label)
         assert expected.code != OK
+        if label == "axi mid air":
+            assert max(bench.outstanding_at_error) > 1, "no other burst outstanding at the error"
         descs = lay_out([Descriptor(RATE, rate_image(rng), 0)], 0x70000)
         expected, got = await bench.run_list(descs, 0x3000, degree)
         bench.check(expected, got, label + ", next list")
