@@ -73,7 +73,7 @@ module pmd_cal_loader
   localparam int unsigned WORD_SHIFT = 2;  // 4 bytes a coefficient
   localparam int unsigned BEAT_SHIFT = 3;  // 8 bytes a beat
 
-  // product by shifts and adds; with a constant factor only adders remain
+  // product by shifts and adds, so a constant factor leaves only adders
   function automatic logic [31:0] scale(logic [31:0] value, int unsigned factor);
     logic [31:0] result;
     result = '0;
