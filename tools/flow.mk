@@ -56,12 +56,13 @@ endef
 
 # SYNTHESIS
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
-SYNTH_CELL_LIBS = $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)
+SYNTH_CELL_LIBS = $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+SYNTH_MACRO_LIBS = $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/fakeram*.lib $(SYNTH_PLATFORM)/lib/NLDM/fakeregfile*.lib)
 SYNTH_THREADS ?= 8
 
 # $(1) output folder, $(2) sources, $(3) constraints, $(4) macro libraries
 define synth_recipe
 	@mkdir -p $(1)
-	$(SYNTH) tools/synth.tcl $(1) $(3) "$(SYNTH_CELL_LIBS) $(4)" $(SYNTH_THREADS) $(2) \
+	$(SYNTH) tools/synth.tcl $(1) $(3) "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(4)" $(SYNTH_THREADS) $(2) \
 	  > $(1)/synth.log 2>&1 || { tail -n 40 $(1)/synth.log; exit 1; }
 endef
