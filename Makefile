@@ -137,8 +137,10 @@ logcheck:
 	PYTHONPATH=$(DV_PYTHONPATH) $(PYTHON) -m pmd_model.logcheck
 
 # SYNTHESIS (outside CI)
+SYNTH_CONSTRAINTS ?= syn/pmd_top.sdc
 synth:
-	$(call synth_recipe,$(BUILD)/synth,-f rtl/pmd.f,syn/pmd_top.sdc,)
+	@test -f $(SYNTH_CONSTRAINTS) || { echo "$(SYNTH_CONSTRAINTS) is missing"; exit 1; }
+	$(call synth_recipe,$(BUILD)/synth,-f rtl/pmd.f,$(SYNTH_CONSTRAINTS),)
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth
