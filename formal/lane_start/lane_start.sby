@@ -14,7 +14,7 @@ lanes8: read_slang -D SYNTHESIS -D PMD_LANES=8 pmd_pkg.sv pmd_horner_lane.sv pmd
 prep -top pmd_lane_start_formal
 
 [files]
-../../rtl/pmd_pkg.sv
-../../rtl/pmd_horner_lane.sv
-../../rtl/pmd_horner_array.sv
-pmd_lane_start_formal.sv
+rtl/pmd_pkg.sv
+rtl/pmd_horner_lane.sv
+rtl/pmd_horner_array.sv
+formal/lane_start/pmd_lane_start_formal.sv
