@@ -1,0 +1,19 @@
+# MUTANTS
+# One-line faults from dv/mutants.tsv, each applied to its own copy of the tree under
+# $(BUILD)/mutants and run against the test of its row. Rows listed in MUTANTS_HELD stay out of
+# the mutants target until the tests of their unit pass.
+MUTANTS_JOBS ?= 6
+MUTANTS_WALL_LIMIT ?= 600
+MUTANTS_HELD :=
+MUTANT_IDS := $(shell sed -n '2,$$p' dv/mutants.tsv | cut -f1)
+MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT)
+
+# RAM wrappers with macros mapped, the unit test of the RAM wrapper rows
+$(eval $(call sv_unit,mutants.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))
+
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
+mutants:
+	@$(MUTANTS_RUN) --jobs $(MUTANTS_JOBS) $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	@$(MUTANTS_RUN) --jobs 2 $*

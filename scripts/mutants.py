@@ -1,0 +1,748 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv and run each against its test on a copy."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "resolution"]
+PER_CLASS = 15
+
+# UNITS AND TESTS
+# Every RTL unit except the package, the generated log table and the top. A unit is tested by its
+# own unit test where the Makefile has one, else by the top-level test that drives it hardest.
+EXCLUDED = {"pmd_pkg.sv", "pmd_log_table.sv", "pmd_top.sv"}
+UNIT_TESTS = {
+    "pmd_ingress": "unit.ingress",
+    "pmd_fifo": "unit.ingress",
+    "pmd_rate_corr": "unit.rate_corr",
+    "pmd_log_unit": "unit.log_unit",
+    "pmd_log_norm": "unit.log_norm",
+    "pmd_badpix": "unit.log_norm",
+    "pmd_ram_1p": "mutants.ram_wrappers",
+    "pmd_ram_1r1w": "mutants.ram_wrappers",
+    "pmd_rotator": "unit.coef_store",
+    "pmd_coef_store": "unit.coef_store",
+    "pmd_distrib": "unit.horner_lane",
+    "pmd_horner_lane": "unit.horner_lane",
+    "pmd_horner_array": "unit.horner_lane",
+    "pmd_crc32": "unit.cal_loader",
+    "pmd_cal_fetch": "unit.cal_loader",
+    "pmd_cal_groups": "unit.cal_loader",
+    "pmd_cal_sink": "unit.cal_loader",
+    "pmd_cal_loader": "unit.cal_loader",
+    "pmd_out_pack": "top.output_backpressure",
+    "pmd_view_seq": "top.malformed_views",
+    "pmd_stats": "top.full_scale_counts",
+    "pmd_regs": "top.flux_normalization",
+    "pmd_reset_sync": "top.random_start",
+}
+
+# CANDIDATE LINES
+DECLARATION = re.compile(
+    r"^(module|endmodule|import|parameter|localparam|input|output|inout|logic|wire|reg|bit|int|"
+    r"integer|genvar|typedef|function|endfunction|task|endtask|always_ff|always_comb|always_latch|"
+    r"always|initial|begin|end|endcase|endgenerate|generate|else\s+begin|end\s+else\s+begin|for|"
+    r"default\s*:\s*begin|\)|\(|#\()\b|^[);(]"
+)
+TYPED_DECLARATION = re.compile(r"^[a-z_][a-z0-9_]*_t\s+(\[[^\]]*\]\s*)*[a-z_]\w*(\s*\[[^\]]*\])*\s*[;,]")
+CASE_LABEL = re.compile(r"^[\w.:'\s,]+:\s*begin$")
+PARAMETER_CONNECTION = re.compile(r"^\.[A-Z][A-Z0-9_]*\s*\(")
+INSTANCE = re.compile(r"^\w+\s+(#\(|\w+\s*\()")
+CONDITION = re.compile(r"^(end\s+else\s+if|else\s+if|if|case|unique\s+case|priority\s+case)\s*\(")
+CONTROL_NAME = re.compile(
+    r"valid|ready|fire|take|push|pop|full|empty|wait|open|closing|active|state|ptr|pointer|"
+    r"count_q|counter|enable|_en\b|grant|req|busy|pending|commit|start|stop|last|first|hold|stall|"
+    r"accept|admit|done|error|irq|seq|index|phase|remaining|idle|swap|select|sel\b|room|free|emit|"
+    r"flag|hit|match|live|epoch|kick|issue|retire|credit|slot|page|beat|burst|rst|reset|wr_en|we\b|"
+    r"re\b|strobe|pready|pslverr|ack|go\b|run|step|turn|owner|armed|abort|clear|set\b|gap|read|"
+    r"write|move|release|replace|wants|fault|quiesce|range|fits|count|outstanding|depth|level",
+    re.IGNORECASE,
+)
+
+
+def strip_comment(text):
+    index = text.find("//")
+    return text if index < 0 else text[:index]
+
+
+def depth_change(code):
+    words = re.findall(r"\b(begin|end|fork|join)\b", code)
+    return sum(1 if word in ("begin", "fork") else -1 for word in words)
+
+
+def candidate_lines(path):
+    """Yield (line number, stripped text, class) for every line that carries logic."""
+    lines = path.read_text().splitlines()
+    in_assertions = False
+    conditional = 0
+    in_header = False
+    in_declaration = False
+    depth = 0
+    reset_depth = None
+    statement_target = None
+    statement_open = False
+    for number, raw in enumerate(lines, start=1):
+        # assertions run from their label to the end of the module
+        if raw.strip() == "// ASSERTIONS":
+            in_assertions = True
+        if raw.strip().startswith("endmodule"):
+            in_assertions = False
+        code = strip_comment(raw).strip()
+        if not code or in_assertions:
+            continue
+
+        # preprocessor branches differ between builds, so none of their lines is drawn
+        if re.match(r"^`(ifdef|ifndef)\b", code):
+            conditional += 1
+            continue
+        if code.startswith("`endif"):
+            conditional -= 1
+            continue
+        if code.startswith("`") or conditional:
+            continue
+        if re.search(r"\b(assert|assume|cover)\s+property\b|\$(error|fatal|warning)\b", code):
+            continue
+
+        # module header and multi-line declarations
+        if code.startswith("module "):
+            in_header = True
+        if in_header:
+            if code.startswith(");"):
+                in_header = False
+            continue
+        if in_declaration:
+            if code.endswith(";"):
+                in_declaration = False
+            continue
+
+        before = depth
+        depth += depth_change(code)
+        if re.match(r"^if\s*\(\s*!\s*rst_n\w*\s*\)\s*begin$", code):
+            reset_depth = before
+            continue
+        if reset_depth is not None:
+            # the reset branch ends at its own end, and an else on that line is logic again
+            if code.startswith("end") and before - 1 <= reset_depth:
+                reset_depth = None
+            else:
+                continue
+
+        # generate conditions fix the structure, not the logic
+        if re.search(r"\bbegin\s*:\s*g_\w*$", code):
+            continue
+
+        starts_statement = not statement_open
+        if DECLARATION.match(code) or TYPED_DECLARATION.match(code):
+            if re.match(r"^(parameter|localparam|typedef|function)\b", code) and not code.endswith(";"):
+                in_declaration = not code.startswith("function")
+            if not CONDITION.match(code):
+                statement_open = False
+                continue
+        if CASE_LABEL.match(code) or PARAMETER_CONNECTION.match(code) or INSTANCE.match(code):
+            continue
+
+        # statement target for classification
+        condition = CONDITION.match(code)
+        if condition:
+            statement_target = None
+        elif starts_statement:
+            target = re.match(r"^(?:assign\s+|return\s+|\.)?([\w.\[\]:+\-*'()]+?)\s*(?:<=|=|\()", code)
+            statement_target = target.group(1) if target else code.split()[0]
+        statement_open = not (code.endswith(";") or code.endswith("begin") or code.endswith(","))
+
+        if not mutations(code):
+            continue
+        yield number, raw.strip(), classify(code, condition, statement_target)
+
+
+def classify(code, condition, target):
+    """Control: conditions, pure boolean handshakes and state, counters and enables by name.
+    Data: arithmetic, shifts and the muxing of payload."""
+    if condition:
+        return "control"
+    expression = code.split("=", 1)[1] if re.search(r"(?<![<>=!])=(?!=)", code) else code
+    expression = re.sub(r"\[[^\]]*\]", "", expression)
+    boolean = not re.search(r"[+\-*?{]|<<|>>|(?<![&|])[&|^](?![&|])", expression)
+    if boolean and re.search(r"&&|\|\||!|==|!=|<|>", expression):
+        return "control"
+    if re.search(r"data|value|sum|operand|coef|result|mean|crc|addr|flux|product|\bx\b|upper|own",
+                 target or "", re.IGNORECASE):
+        return "data"
+    return "control" if CONTROL_NAME.search(target or "") else "data"
+
+
+# FAULT OPERATORS
+# Tried in this order, starting at an index fixed by a hash of the line text, and the first one
+# that applies is the fault. Each changes the first match outside brackets.
+OPERATORS = ["relational", "logical", "bitwise", "arithmetic", "ternary", "negation", "constant",
+             "drop_term", "shift"]
+
+
+def outside_brackets(text):
+    """Mask of positions that sit outside [] and outside a sized literal's base."""
+    mask = []
+    depth = 0
+    for character in text:
+        if character == "[":
+            depth += 1
+        mask.append(depth == 0)
+        if character == "]":
+            depth = max(0, depth - 1)
+    return mask
+
+
+def code_span(text):
+    index = text.find("//")
+    return text if index < 0 else text[:index]
+
+
+def replace_first(text, pattern, replacement, skip_assignment=False):
+    code = code_span(text)
+    mask = outside_brackets(code)
+    assignment = re.search(r"(?<![<>=!])<=(?!=)", code) if skip_assignment else None
+    for match in re.finditer(pattern, code):
+        if not mask[match.start()]:
+            continue
+        if assignment is not None and match.start() == assignment.start():
+            continue
+        new = replacement(match) if callable(replacement) else replacement
+        return text[:match.start()] + new + text[match.end():]
+    return None
+
+
+def op_relational(text):
+    swap = {"==": "!=", "!=": "==", "<": ">=", ">=": "<", ">": "<=", "<=": ">"}
+    code = code_span(text)
+    # the nonblocking assignment of a statement is not a comparison
+    statement = re.match(r"^\s*[\w.\[\]:+\-*'{}, ]+?\s*<=(?!=)", code)
+    skip = statement.end() - 2 if statement else -1
+    mask = outside_brackets(code)
+    for match in re.finditer(r"===|!==|==|!=|<=|>=|(?<![<>])<(?![<=])|(?<![<>\-=])>(?![>=])", code):
+        if match.start() == skip or not mask[match.start()] or match.group() in ("===", "!=="):
+            continue
+        return text[:match.start()] + swap[match.group()] + text[match.end():]
+    return None
+
+
+def op_logical(text):
+    return replace_first(text, r"&&|\|\|", lambda m: "||" if m.group() == "&&" else "&&")
+
+
+def op_bitwise(text):
+    return replace_first(text, r"(?<![&|])[&|](?![&|])", lambda m: "|" if m.group() == "&" else "&")
+
+
+def op_arithmetic(text):
+    code = code_span(text)
+    pattern = r"(?<=[\w)\]'])\s*([+\-])\s*(?=[\w('])"
+    mask = outside_brackets(code)
+    for match in re.finditer(pattern, code):
+        if not mask[match.start(1)]:
+            continue
+        if code[match.start(1) + 1:match.start(1) + 2] in ("+", "-", ":", "="):
+            continue
+        position = match.start(1)
+        new = "-" if match.group(1) == "+" else "+"
+        return text[:position] + new + text[position + 1:]
+    return None
+
+
+def split_ternary(code):
+    """Return (start, question, colon, end) of the first complete top-level c ? a : b."""
+    question = code.find("?")
+    if question < 0:
+        return None
+    depth = 0
+    colon = None
+    end = None
+    for index in range(question + 1, len(code)):
+        character = code[index]
+        if character in "([{":
+            depth += 1
+        elif character in ")]}":
+            if depth == 0:
+                end = index
+                break
+            depth -= 1
+        elif character == "?" and depth == 0:
+            return None
+        elif character == ":" and depth == 0 and colon is None:
+            colon = index
+        elif character in ";," and depth == 0:
+            end = index
+            break
+    if colon is None or end is None:
+        return None
+    return question, colon, end
+
+
+def op_ternary(text):
+    code = code_span(text)
+    parts = split_ternary(code)
+    if parts is None:
+        return None
+    question, colon, end = parts
+    first = code[question + 1:colon].strip()
+    second = code[colon + 1:end].strip()
+    if not first or not second or first == second:
+        return None
+    return text[:question + 1] + " " + second + " : " + first + text[end:]
+
+
+def op_negation(text):
+    code = code_span(text)
+    condition = re.match(r"^(\s*(?:end\s+else\s+if|else\s+if|if)\s*)\((.*)\)(\s*begin\s*)$", code)
+    if condition:
+        return condition.group(1) + "(!(" + condition.group(2) + "))" + condition.group(3) + text[len(code):]
+    return replace_first(text, r"!(?!=)(?=[\w(])", "")
+
+
+def op_constant(text):
+    swap = {"1'b1": "1'b0", "1'b0": "1'b1", "'0": "'1", "'1": "'0"}
+    return replace_first(text, r"1'b[01]|(?<![\w'])'[01](?!\w)", lambda m: swap[m.group()])
+
+
+def op_drop_term(text):
+    code = code_span(text)
+    operand = r"!?[\w.]+(?:\[[^\]]*\])*"
+    for pattern in (r"\s*(?:&&|\|\|)\s*" + operand + r"(?=\s*[;)]|\s*$)",
+                    r"\s*[+\-]\s*(?:1'b1|1)(?=\s*[;)])"):
+        match = re.search(pattern, code)
+        if match:
+            return text[:match.start()] + text[match.end():]
+    return None
+
+
+def op_shift(text):
+    swap = {"<<": ">>", ">>": "<<", "<<<": ">>>", ">>>": "<<<"}
+    return replace_first(text, r"<<<|>>>|<<|>>", lambda m: swap[m.group()])
+
+
+OPERATOR_FUNCTIONS = {
+    "relational": op_relational,
+    "logical": op_logical,
+    "bitwise": op_bitwise,
+    "arithmetic": op_arithmetic,
+    "ternary": op_ternary,
+    "negation": op_negation,
+    "constant": op_constant,
+    "drop_term": op_drop_term,
+    "shift": op_shift,
+}
+
+
+def mutations(text):
+    result = []
+    for name in OPERATORS:
+        new = OPERATOR_FUNCTIONS[name](text)
+        if new is not None and new != text:
+            result.append((name, new))
+    return result
+
+
+def pick_fault(path_name, text):
+    """The operator rule: hash the file and line text, start there in OPERATORS, take the first hit."""
+    start = hashlib.sha256(f"{path_name}:{text}".encode()).digest()[0] % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        name = OPERATORS[(start + step) % len(OPERATORS)]
+        new = OPERATOR_FUNCTIONS[name](text)
+        if new is not None and new != text:
+            return name, new
+    return None
+
+
+# TABLE
+def read_table():
+    rows = []
+    if not TABLE.exists():
+        return rows
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    if header != COLUMNS:
+        raise SystemExit(f"{TABLE}: unexpected header {header}")
+    for number, line in enumerate(lines[1:], start=2):
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"{TABLE}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    lines = ["\t".join(COLUMNS)]
+    for row in rows:
+        lines.append("\t".join(row[column] for column in COLUMNS))
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+# DRAW
+def random_source(folder, seed):
+    """A fixed byte stream for shuf, from SHA-256 in counter mode over the seed."""
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"random_{seed}.bin"
+    blocks = [hashlib.sha256(f"{seed}:{counter}".encode()).digest() for counter in range(32768)]
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffled(items, source):
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def all_candidates():
+    found = []
+    for path in sorted((ROOT / "rtl").glob("pmd_*.sv")):
+        if path.name in EXCLUDED:
+            continue
+        for number, text, kind in candidate_lines(path):
+            found.append((path, number, text, kind))
+    return found
+
+
+def command_list(arguments):
+    for path, number, text, kind in all_candidates():
+        print(f"{kind:8} rtl/{path.name}:{number}: {text}")
+
+
+def command_draw(arguments):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    candidates = all_candidates()
+    source = random_source(pathlib.Path(arguments.build), arguments.seed)
+    by_key = {f"rtl/{path.name}:{number}": (path, number, text, kind)
+              for path, number, text, kind in candidates}
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+
+    added = []
+    for kind in ("control", "data"):
+        have = sum(1 for row in rows if row["class"] == kind)
+        want = PER_CLASS - have
+        if want <= 0:
+            continue
+        keys = [key for key, value in by_key.items() if value[3] == kind]
+        order = shuffled(keys, source)
+        counts = {}
+        chosen = []
+        # spread across units: one line a unit per pass, then a second pass if units run out
+        for cap in (1, 2, 3, 100):
+            for key in order:
+                if len(chosen) == want:
+                    break
+                path, number, text, _ = by_key[key]
+                unit = path.stem
+                if key in chosen or (f"rtl/{path.name}", text) in taken:
+                    continue
+                if counts.get(unit, 0) >= cap:
+                    continue
+                counts[unit] = counts.get(unit, 0) + 1
+                chosen.append(key)
+        for key in chosen:
+            path, number, text, _ = by_key[key]
+            operator, new = pick_fault(path.name, text)
+            added.append({
+                "id": f"M{next_id:02d}",
+                "unit": path.stem.removeprefix("pmd_"),
+                "file": f"rtl/{path.name}",
+                "line": str(number),
+                "class": kind,
+                "operator": operator,
+                "test": UNIT_TESTS[path.stem],
+                "old": text,
+                "new": new.strip(),
+                "resolution": "-",
+            })
+            taken.add((f"rtl/{path.name}", text))
+            next_id += 1
+    write_table(rows + added)
+    print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
+
+
+# RUN
+COPIED = ["Makefile", "tools", "rtl", "dv", "scripts"]
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml")
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, destination / name, ignore=ignore)
+        else:
+            shutil.copy2(source, destination / name)
+    # the copy needs the mutant test targets even where the Makefile does not include them yet
+    makefile = destination / "Makefile"
+    if "dv/mutants.mk" not in makefile.read_text():
+        with makefile.open("a") as stream:
+            stream.write("\ninclude dv/mutants.mk\n")
+
+
+def locate(lines, row):
+    """Line index of the row's old text: the match nearest the recorded line, or None if gone."""
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return None
+    recorded = int(row["line"]) - 1
+    return min(matches, key=lambda index: abs(index - recorded))
+
+
+def apply_fault(repo, row):
+    path = repo / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return False
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+# Self-checking SystemVerilog testbenches, judged by exit status; every other test is cocotb.
+SV_TESTS = {"mutants.ram_wrappers"}
+
+
+def judge(test, run_folder, log_text):
+    """Outcome of one test run: passed, failed, no build, timeout or error, with a detail."""
+    status_file = run_folder / "exit_status"
+    status = int(status_file.read_text().strip()) if status_file.exists() else None
+    results = run_folder / "results.xml"
+    if status is None:
+        return "error", "no exit status"
+    if status in (124, 137):
+        return "timeout", f"wall-clock limit (exit status {status})"
+    compile_error = re.search(r"^\S+:\d+: error: .*$", log_text, re.MULTILINE)
+    runtime_error = re.search(r"^ERROR: .*$", log_text, re.MULTILINE)
+    if test in SV_TESTS:
+        if status == 0:
+            return "passed", "exit status 0"
+        if compile_error and not runtime_error:
+            return "no build", compile_error.group(0).strip()
+        detail = runtime_error.group(0).strip() if runtime_error else f"exit status {status}"
+        return "failed", detail
+    if not results.exists():
+        if compile_error:
+            return "no build", compile_error.group(0).strip()
+        return "error", f"no results file (exit status {status})"
+    try:
+        root = ElementTree.parse(results).getroot()
+    except ElementTree.ParseError as error:
+        return "error", f"unreadable results file ({error})"
+    failures = []
+    cases = 0
+    for element in root.iter("testcase"):
+        cases += 1
+        found = element.find("failure")
+        if found is None:
+            found = element.find("error")
+        if found is not None:
+            message = (found.get("message") or "failed").splitlines()
+            failures.append(f"{element.get('name')}: {message[0] if message else 'failed'}")
+        elif element.find("skipped") is not None:
+            failures.append(f"{element.get('name')}: skipped")
+    if cases == 0:
+        return "error", "no test case ran"
+    if failures:
+        return "failed", failures[0]
+    if status != 0:
+        # the simulator reports a failed assertion or $error in its exit status and its log only
+        detail = runtime_error.group(0).strip() if runtime_error else f"simulator exit status {status}"
+        return "failed", detail
+    return "passed", f"{cases} cases passed"
+
+
+def run_test(repo, test, wall_limit):
+    command = ["make", "-s", "-C", str(repo), f"run-{test}", "BUILD=build",
+               f"SIM_WALL_LIMIT={wall_limit}"]
+    started = time.monotonic()
+    result = subprocess.run(command, capture_output=True, text=True)
+    elapsed = time.monotonic() - started
+    run_folder = repo / "build" / "test" / test
+    log_file = run_folder / "sim.log"
+    log_text = log_file.read_text(errors="replace") if log_file.exists() else result.stdout + result.stderr
+    if result.returncode != 0 and not (run_folder / "exit_status").exists():
+        return "error", f"make failed: {(result.stdout + result.stderr).strip()[-200:]}", elapsed
+    outcome, detail = judge(test, run_folder, log_text)
+    return outcome, detail, elapsed
+
+
+def run_baseline(build, test, wall_limit):
+    repo = build / f"base.{test}" / "repo"
+    copy_tree(repo)
+    return run_test(repo, test, wall_limit)
+
+
+def run_row(build, row, wall_limit):
+    repo = build / row["id"] / "repo"
+    copy_tree(repo)
+    if not apply_fault(repo, row):
+        return "line gone", "old text not found", 0.0
+    outcome, detail, elapsed = run_test(repo, row["test"], wall_limit)
+    verdict = {
+        "failed": "killed",
+        "passed": "survived",
+        "no build": "no build",
+        "timeout": "timeout",
+        "error": "error",
+    }[outcome]
+    return verdict, detail, elapsed
+
+
+def resolution_kind(row):
+    return row["resolution"].split(":", 1)[0]
+
+
+def command_run(arguments):
+    rows = read_table()
+    build = pathlib.Path(arguments.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    held = set(arguments.hold or [])
+    if arguments.ids:
+        selected = [row for row in rows if row["id"] in arguments.ids]
+        missing = set(arguments.ids) - {row["id"] for row in selected}
+        if missing:
+            raise SystemExit(f"no such rows: {' '.join(sorted(missing))}")
+    else:
+        selected = [row for row in rows if row["id"] not in held]
+    started = time.monotonic()
+
+    # every test once on the unchanged copy, so that a failing test is never taken for a kill
+    tests = sorted({row["test"] for row in selected if resolution_kind(row) not in ("eqy", "waived")})
+    baseline = {}
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = {}
+        if not arguments.no_baseline:
+            for test in tests:
+                futures[pool.submit(run_baseline, build, test, arguments.wall_limit)] = ("base", test)
+        for row in selected:
+            kind = resolution_kind(row)
+            if kind == "eqy":
+                futures[pool.submit(run_proof, build, row)] = ("row", row["id"])
+            elif kind == "waived":
+                continue
+            else:
+                futures[pool.submit(run_row, build, row, arguments.wall_limit)] = ("row", row["id"])
+        for future in concurrent.futures.as_completed(futures):
+            kind, key = futures[future]
+            try:
+                value = future.result()
+            except Exception as error:  # a crash of the runner is a failed row
+                value = ("error", f"runner crashed: {error}", 0.0)
+            if kind == "base":
+                baseline[key] = value
+                print(f"  BASE  {key:28} {value[0]:9} {value[2]:6.1f}s  {value[1]}", flush=True)
+            else:
+                results[key] = value
+                print(f"  MUT   {key:28} {value[0]:9} {value[2]:6.1f}s  {value[1]}", flush=True)
+
+    # judge
+    bad = []
+    counts = {}
+    lines = []
+    for test, (outcome, detail, _) in sorted(baseline.items()):
+        if outcome != "passed":
+            bad.append(f"baseline of {test} did not pass: {outcome}, {detail}")
+    for row in selected:
+        kind = resolution_kind(row)
+        if kind == "waived":
+            verdict, detail = "waived", row["resolution"].split(":", 1)[1].strip()
+        else:
+            verdict, detail, _ = results[row["id"]]
+            if verdict == "survived" and kind == "waived":
+                verdict = "waived"
+        base = baseline.get(row["test"])
+        if verdict == "killed" and base is not None and base[0] != "passed":
+            verdict = "unjudged"
+        counts[verdict] = counts.get(verdict, 0) + 1
+        lines.append(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}")
+        if verdict not in ("killed", "equivalent", "waived"):
+            bad.append(f"{row['id']} {verdict}: {detail}")
+
+    report = build / "results.tsv"
+    report.write_text("id\tunit\ttest\toutcome\tdetail\n" + "\n".join(lines) + "\n")
+    for message in bad:
+        print(f"FAILED {message}")
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    elapsed = time.monotonic() - started
+    print(f"mutants: {len(selected)} rows, {summary} in {elapsed:.0f} s")
+    return 1 if bad or not selected else 0
+
+
+# EQUIVALENCE
+def run_proof(build, row):
+    """Prove the mutated unit equal to the original with eqy; the proof script sits in the table."""
+    folder = build / row["id"] / "eqy"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    gold = folder / "gold"
+    gate = folder / "gate"
+    for side in (gold, gate):
+        (side / "rtl").mkdir(parents=True)
+        shutil.copy2(ROOT / "rtl" / "pmd_pkg.sv", side / "rtl" / "pmd_pkg.sv")
+        shutil.copy2(ROOT / row["file"], side / row["file"])
+    if not apply_fault(gate, row):
+        return "line gone", "old text not found", 0.0
+    top = pathlib.Path(row["file"]).stem
+    script = folder / "mutant.eqy"
+    script.write_text(
+        "[gold]\n"
+        f"read_slang -D SYNTHESIS {gold}/rtl/pmd_pkg.sv {gold}/{row['file']} --top {top}\n"
+        "prep -top " + top + "\n\n"
+        "[gate]\n"
+        f"read_slang -D SYNTHESIS {gate}/rtl/pmd_pkg.sv {gate}/{row['file']} --top {top}\n"
+        "prep -top " + top + "\n\n"
+        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n"
+    )
+    started = time.monotonic()
+    result = subprocess.run(["eqy", "-f", "-d", str(folder / "work"), str(script)],
+                            capture_output=True, text=True)
+    elapsed = time.monotonic() - started
+    text = result.stdout + result.stderr
+    if result.returncode == 0 and re.search(r"Successfully proved designs equivalent", text):
+        return "equivalent", "eqy proved the mutated unit equal to the original", elapsed
+    return "error", f"eqy did not prove equivalence (exit status {result.returncode})", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    listing = commands.add_parser("list")
+    listing.set_defaults(function=command_list)
+    draw = commands.add_parser("draw")
+    draw.add_argument("--seed", default="pmd_mutants_1")
+    draw.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    draw.set_defaults(function=command_draw)
+    run = commands.add_parser("run")
+    run.add_argument("ids", nargs="*")
+    run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    run.add_argument("--jobs", type=int, default=6)
+    run.add_argument("--wall-limit", type=int, default=900)
+    run.add_argument("--hold", nargs="*", help="rows kept out of the run")
+    run.add_argument("--no-baseline", action="store_true")
+    run.set_defaults(function=command_run)
+    arguments = parser.parse_args()
+    return arguments.function(arguments) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
