@@ -517,7 +517,7 @@ def apply_fault(repo, row):
 
 
 # Self-checking SystemVerilog testbenches, judged by exit status; every other test is cocotb.
-SV_TESTS = {"mutants.ram_wrappers"}
+SV_TESTS = {"mutants.ram_wrappers", "mutants.ram_tiling"}
 
 
 def judge(test, run_folder, log_text):
