@@ -617,12 +617,12 @@ module pmd_cal_loader
     if (!rst_ni) begin
       error_code_q  <= LOAD_OK;
       error_index_q <= '0;
+    end else if (state_q == S_IDLE && start_i) begin
+      error_code_q  <= LOAD_OK;
+      error_index_q <= '0;
     end else if (state_q == S_REPORT) begin
       error_code_q  <= (quiesce_q && write_pass_q) ? LOAD_ERR_LOST : fault_q;
       error_index_q <= index_q;
-    end else if (done_q) begin
-      error_code_q  <= LOAD_OK;
-      error_index_q <= '0;
     end
   end
 

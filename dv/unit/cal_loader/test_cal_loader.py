@@ -416,6 +416,10 @@ class Bench:
         dut.desc_base_i.value = 0
         dut.desc_count_i.value = 0
         dut.quiesce_i.value = 0
+        await ReadOnly()
+        assert int(dut.error_code_o.value) == OK and int(dut.error_index_o.value) == 0, (
+            "ERROR and INDEX not cleared when the list is captured"
+        )
         result = None
         holds = 0
         for _ in range(WATCHDOG_CYCLES):
