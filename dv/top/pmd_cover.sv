@@ -1,0 +1,191 @@
+// Test plan cover points of the top level, bound into pmd_top for the coverage runs.
+module pmd_cover
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t    CFG          = PMD_CFG_DEFAULT,
+    parameter int unsigned OUT_DATA_W   = out_data_width(CFG),
+    parameter int unsigned REQUESTS_W   = CFG.LANES,
+    parameter int unsigned LOAD_ERROR_W = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // input stream
+    input logic s_axis_tvalid_i,
+    input logic s_axis_tuser_i,
+    input logic s_axis_tready_i,
+
+    // output stream
+    input logic [OUT_DATA_W-1:0] m_axis_tdata_i,
+    input logic                  m_axis_tlast_i,
+    input logic                  m_axis_tvalid_i,
+    input logic                  m_axis_tready_i,
+
+    // view checker
+    input logic pad_start_i,
+    input logic pad_emit_i,
+    input logic cut_take_i,
+    input logic orphan_take_i,
+    input logic header_accept_i,
+    input logic gap_i,
+    input logic idle_fire_i,
+    input logic flux_wait_i,
+    input logic flux_abort_i,
+
+    // view sequencer
+    input logic commit_i,
+    input logic view_active_i,
+    input logic hold_header_i,
+    input logic hold_granted_i,
+
+    // loader
+    input logic                    load_error_i,
+    input logic [LOAD_ERROR_W-1:0] load_error_code_i,
+
+    // lanes
+    input logic [clog2_min1(CFG.LANES)-1:0] phase_i,
+    input logic [            CFG.LANES-1:0] issue_i,
+    input logic [           REQUESTS_W-1:0] coef_request_i
+);
+
+  localparam int unsigned LANES = CFG.LANES;
+  localparam int unsigned LANE_W = clog2_min1(LANES);
+  localparam int unsigned REQUEST_W = REQUESTS_W / LANES;
+  localparam int unsigned FLAG_BASE = CFG.MATERIALS * OUT_W;
+  localparam int unsigned PIXEL_FLAGS = 7;
+  localparam int unsigned SUMMARY_BITS = 6;
+  localparam int unsigned SUMMARY_BASE = VIEW_W + 16;
+  localparam int unsigned LOAD_ERRORS = 11;
+  localparam int unsigned STALL_W = 8;
+
+  logic pixel_out;
+  logic trailer_out;
+
+  assign pixel_out   = m_axis_tvalid_i && m_axis_tready_i && !m_axis_tlast_i;
+  assign trailer_out = m_axis_tvalid_i && m_axis_tready_i && m_axis_tlast_i;
+
+  // VIEW CHECKER
+  pad_started :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pad_start_i);
+
+  pad_pixel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pad_emit_i);
+
+  cut_pixel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cut_take_i);
+
+  orphan_pixel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) orphan_take_i);
+
+  view_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) header_accept_i && gap_i);
+
+  idle_close :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) idle_fire_i && !flux_wait_i);
+
+  two_beat_header_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flux_abort_i);
+
+  // COMMITS AND HOLDS
+  commit_at_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_i && header_accept_i);
+
+  commit_immediate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_i && !header_accept_i);
+
+  header_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tvalid_i && s_axis_tuser_i && hold_header_i && !s_axis_tready_i);
+
+  quiesced_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_granted_i && !view_active_i);
+
+  // BACKPRESSURE
+  // Counts consecutive stalled output cycles, so that a stall longer than one rotation is seen.
+  logic [STALL_W-1:0] stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (m_axis_tvalid_i && !m_axis_tready_i) begin
+      stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
+    end else begin
+      stall_q <= '0;
+    end
+  end
+
+  stall_beyond_rotation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stall_q > STALL_W'(LANES));
+
+  stall_reaches_input :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stall_q > STALL_W'(LANES) && s_axis_tvalid_i && !s_axis_tuser_i && !s_axis_tready_i);
+
+  // FLAGS
+  for (genvar flag = 0; flag < PIXEL_FLAGS; flag++) begin : g_flag
+    pixel_flag :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        pixel_out && m_axis_tdata_i[FLAG_BASE+flag]);
+  end
+
+  for (genvar bit_index = 0; bit_index < SUMMARY_BITS; bit_index++) begin : g_summary
+    view_summary :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        trailer_out && m_axis_tdata_i[SUMMARY_BASE+bit_index]);
+  end
+
+  // LOADER ERRORS
+  for (genvar code = 1; code <= LOAD_ERRORS; code++) begin : g_load_error
+    load_error :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        load_error_i && load_error_code_i == LOAD_ERROR_W'(code));
+  end
+
+  // LANES AND PHASES
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    lane_start :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) issue_i[lane]);
+
+    for (genvar phase = 0; phase < LANES; phase++) begin : g_phase
+      lane_fetch :
+      cover property (@(posedge clk_i) disable iff (!rst_ni)
+          coef_request_i[lane*REQUEST_W+REQUEST_W-1] && phase_i == LANE_W'(phase));
+    end
+  end
+
+endmodule
+
+bind pmd_top pmd_cover #(
+    .CFG         (CFG),
+    .OUT_DATA_W  (out_data_width(CFG)),
+    .REQUESTS_W  ($bits(coef_request)),
+    .LOAD_ERROR_W($bits(load_error_code))
+) u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .s_axis_tvalid_i  (s_axis_tvalid),
+    .s_axis_tuser_i   (s_axis_tuser),
+    .s_axis_tready_i  (s_axis_tready),
+    .m_axis_tdata_i   (m_axis_tdata),
+    .m_axis_tlast_i   (m_axis_tlast),
+    .m_axis_tvalid_i  (m_axis_tvalid),
+    .m_axis_tready_i  (m_axis_tready),
+    .pad_start_i      (u_ingress.pad_start),
+    .pad_emit_i       (u_ingress.pad_emit),
+    .cut_take_i       (u_ingress.cut_take),
+    .orphan_take_i    (u_ingress.orphan_take),
+    .header_accept_i  (u_ingress.header_accept),
+    .gap_i            (u_ingress.gap),
+    .idle_fire_i      (u_ingress.idle_fire),
+    .flux_wait_i      (u_ingress.flux_wait_q),
+    .flux_abort_i     (u_ingress.flux_abort),
+    .commit_i         (u_view_seq.commit),
+    .view_active_i    (view_active),
+    .hold_header_i    (hold_header),
+    .hold_granted_i   (hold_granted),
+    .load_error_i     (load_error),
+    .load_error_code_i(load_error_code),
+    .phase_i          (phase),
+    .issue_i          (issue),
+    .coef_request_i   (coef_request)
+);
