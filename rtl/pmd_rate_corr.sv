@@ -70,25 +70,6 @@ module pmd_rate_corr
     logic [COEF_W-1:0] g2;
   } segment_t;
 
-  // RATE TABLE COPIES
-  segment_t [RATE_SEGMENTS-1:0] rate_table_q  [2];
-  logic                         table_hit;
-  logic     [    SEGMENT_W-1:0] write_segment;
-
-  assign table_hit = table_write_valid_i && (table_write_i.table_id == TABLE_RATE);
-  assign write_segment = table_write_i.addr[1+:SEGMENT_W];
-
-  always_ff @(posedge clk_i) begin
-    if (table_hit) begin
-      if (!table_write_i.addr[0]) begin
-        rate_table_q[table_write_i.copy][write_segment].g0 <= table_write_i.data[0+:COEF_W];
-        rate_table_q[table_write_i.copy][write_segment].g1 <= table_write_i.data[32+:COEF_W];
-      end else begin
-        rate_table_q[table_write_i.copy][write_segment].g2 <= table_write_i.data[0+:COEF_W];
-      end
-    end
-  end
-
   // SCHEDULE STATE
   logic       [     PHASE_W-1:0] phase_q;
   logic                          current_q;  // context whose M1 opens this period
@@ -161,12 +142,38 @@ module pmd_rate_corr
     end
   end
 
+  // RATE TABLE COPIES
+  // Each copy is an array of its own, so that neither passes the synthesis memory limit.
+  logic                     table_hit;
+  logic     [SEGMENT_W-1:0] write_segment;
+  segment_t                 copy_read     [2];
+
+  assign table_hit = table_write_valid_i && (table_write_i.table_id == TABLE_RATE);
+  assign write_segment = table_write_i.addr[1+:SEGMENT_W];
+
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    segment_t [RATE_SEGMENTS-1:0] table_q;
+
+    always_ff @(posedge clk_i) begin
+      if (table_hit && table_write_i.copy == 1'(c)) begin
+        if (!table_write_i.addr[0]) begin
+          table_q[write_segment].g0 <= table_write_i.data[0+:COEF_W];
+          table_q[write_segment].g1 <= table_write_i.data[32+:COEF_W];
+        end else begin
+          table_q[write_segment].g2 <= table_write_i.data[0+:COEF_W];
+        end
+      end
+    end
+
+    assign copy_read[c] = table_q[segment_q];
+  end
+
   // COEFFICIENT READ
   coef_pick_e              coef_pick;
   segment_t                segment_read;
   logic       [COEF_W-1:0] coef_read;
 
-  assign segment_read = rate_table_q[copy_q][segment_q];
+  assign segment_read = copy_read[copy_q];
 
   always_comb begin
     unique case (coef_pick)
