@@ -60,9 +60,37 @@ SYNTH_CELL_LIBS = $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nld
 SYNTH_MACRO_LIBS = $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/fakeram*.lib $(SYNTH_PLATFORM)/lib/NLDM/fakeregfile*.lib)
 SYNTH_THREADS ?= 8
 
-# $(1) output folder, $(2) sources, $(3) constraints, $(4) macro libraries
+# $(1) output folder, $(2) sources, $(3) constraints, $(4) macro libraries, $(5) modules built apart
 define synth_recipe
 	@mkdir -p $(1)
-	$(SYNTH) tools/synth.tcl $(1) $(3) "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(4)" $(SYNTH_THREADS) $(2) \
-	  > $(1)/synth.log 2>&1 || { tail -n 40 $(1)/synth.log; exit 1; }
+	$(SYNTH) tools/synth.tcl $(1) $(3) "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(4)" $(SYNTH_THREADS) \
+	  "$(5)" $(2) > $(1)/synth.log 2>&1 || { tail -n 40 $(1)/synth.log; exit 1; }
+	@grep -h "^Note: \[FLOW-04[0-4]\]" $(1)/synth.log
 endef
+
+# SYNTHESIS BY UNIT
+# The default build again, with the units built apart so that each reports its own latest path
+# and area. The flat build of make synth gives the figures of the whole block.
+SYNTH_UNITS = pmd_ingress pmd_rate_corr pmd_log_norm pmd_badpix pmd_distrib pmd_coef_store \
+  pmd_horner_array pmd_out_pack pmd_cal_loader pmd_view_seq pmd_stats pmd_regs
+
+.PHONY: synth-units
+synth-units:
+	@test -f $(SYNTH_CONSTRAINTS) || { echo "$(SYNTH_CONSTRAINTS) is missing"; exit 1; }
+	$(call synth_recipe,$(BUILD)/synth/units,-f rtl/pmd.f,$(SYNTH_CONSTRAINTS),,$(SYNTH_UNITS))
+
+# MULTIPLIERS
+# Yosys counts the multiplier cells of the default build after prep, and the run fails when there
+# are more than the specification allows.
+MULTIPLIER_LIMIT = 10
+MULTIPLIER_SCRIPT = read_slang --ignore-assertions -f rtl/pmd.f --top pmd_top; \
+  prep -flatten -top pmd_top; \
+  tee -q -o $(BUILD)/synth/multipliers.txt select -count t:$$mul; \
+  select -assert-max $(MULTIPLIER_LIMIT) t:$$mul
+
+.PHONY: multipliers
+multipliers:
+	@mkdir -p $(BUILD)/synth
+	@yosys -q -l $(BUILD)/synth/multipliers.log -p '$(MULTIPLIER_SCRIPT)' > /dev/null \
+	  || { tail -n 20 $(BUILD)/synth/multipliers.log; echo "multiplier count failed"; exit 1; }
+	@echo "  MULT  $$(grep -o "^[0-9]*" $(BUILD)/synth/multipliers.txt) multipliers, limit $(MULTIPLIER_LIMIT)"

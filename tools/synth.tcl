@@ -1,8 +1,14 @@
 # ARGUMENTS
-lassign $argv out_dir sdc_file libraries threads
-set sources [lrange $argv 4 end]
+lassign $argv out_dir sdc_file libraries threads units
+set sources [lrange $argv 5 end]
 
 set_thread_count $threads
+
+# Units named here are built apart with the ports of the text, so that the estimate reports the
+# latest paths and the area of each one.
+if {[llength $units] > 0} {
+  set_keep_hierarchy -ports $units
+}
 
 # LIBRARIES
 # Macro libraries come last because the first library sets the time unit.
@@ -48,14 +54,19 @@ foreach define $defines {
   lappend read_options -define $define
 }
 read_rtl {*}$read_options {*}$files
+
+# Registers keep their polarity so that the netlist can be proved against the RTL.
+set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # SYNTHESIS
 synthesize -effort medium -goal balanced -stages $out_dir/stages
 
 # REPORTS
+# The estimate of the layout decides timing. report_checks times unbuffered nets by fan-out alone
+# and is left out for that reason.
 write_verilog $out_dir/pmd_top.v
-report_design_area
+report_results
 report_cell_usage
-report_wns
-report_checks -path_count 20
+report_memories
+report_estimate -path_count 4
