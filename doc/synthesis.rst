@@ -1,0 +1,143 @@
+Synthesis
+=========
+
+We synthesize the default build (BINS 4, three materials, degree 3, eight lanes, 4,096 pixels a
+view) at 425 MHz (2.35 ns) against the ASAP7 RVT slow-corner (SS) cell libraries. The RAM
+wrappers are built with ``PMD_MACROS``, so every array over 4,096 bits becomes ASAP7 fakeram or
+fakeregfile macros. The macros are black boxes taken from their Liberty files, and the simulation
+models in ``rtl/macros/`` are never read by synthesis. ``tools/README.rst`` names the synthesis tool
+and its version.
+
+Targets
+-------
+
+======================= =============================================================
+Target                  What it runs
+======================= =============================================================
+``make synth``          flat synthesis of the default build, netlist and reports in
+                        ``build/synth/``
+``make synth-units``    the same build with each unit built apart, reports in
+                        ``build/synth/units/``, for the area and latest path of
+                        each unit
+``make multipliers``    Yosys ``prep`` of the default build and a count of its
+                        ``$mul`` cells; fails above ten
+======================= =============================================================
+
+Timing comes from the synthesis tool's estimate of the layout (wires, clock tree and port
+buffers), which is what it builds against. Its plain path report times unbuffered nets by fan-out
+alone, before any repair, and gives several nanoseconds of false slack on the table write bus, so
+we do not use it. The synthesis tool trades all spare time for area, so slacks of a few
+picoseconds are the expected result of a met clock, not a warning. No margin for layout is added
+in the constraints.
+
+Constraints
+-----------
+
+``syn/pmd_top.sdc`` holds one clock, ``clk`` on ``clk_i``, with a period of 2,350 ps.
+
+=============================== ============= ============= =========================================
+Ports                           Maximum delay Minimum delay Reason
+=============================== ============= ============= =========================================
+every data input                705 ps (30%)  118 ps (5%)   the neighbour keeps 30% of the cycle for
+                                                            its own flop, logic and wire
+every output                    705 ps (30%)  0 ps          the receiver's setup and logic; no hold
+                                                            requirement on the far side
+``rst_ni``                      705 ps        118 ps        given for completeness, then cut by a
+                                                            false path
+=============================== ============= ============= =========================================
+
+Inputs are driven by a ``BUFx2`` cell and outputs carry 4 fF.
+
+The only timing exception is ``set_false_path -from rst_ni``. The pin is asynchronous and clears
+just the two flops of the reset synchronizer, which release the internal reset on the clock. The
+internal reset is timed from the synchronizer as a recovery check.
+
+Results
+-------
+
+Whole block, flat build:
+
+=================================== =============== ========================
+Figure                              Value           Measured by
+=================================== =============== ========================
+Worst slack (layout estimate)       +15 ps          ``make synth``
+Latest path                         lane 6 multiply ``make synth``
+                                    (``s1_x_q`` to
+                                    ``s2_value_q``)
+Cells                               88,037          ``make synth``
+Total area                          46,422 um2      ``make synth``
+Standard-cell area                  12,849 um2      ``make synth``
+Macro area                          33,573 um2      ``make synth``
+Flops                               23,816          ``make synth``
+Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
+=================================== =============== ========================
+
+The sequential cells take 7,194 um2 of the standard-cell area.
+
+Macros (``make synth``):
+
+======================== ===================== ====== ============
+Memory                   Macro                 Count  Area (um2)
+======================== ===================== ====== ============
+air references, 2 copies ``fakeram_256x64``    32     22,015
+group map, 2 copies      ``fakeram_256x64``    4      2,752
+coefficient banks        ``fakeregfile_128x64`` 32    8,806
+======================== ===================== ====== ============
+
+The bad-pixel map (64 x 64 bits a copy) and the rate table (32 x 72 bits a copy) are at or under
+the 4,096-bit limit and are built from flops.
+
+The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
+the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
+no Verilog model in synthesis. The wrappers hold no multiplier in either form.
+
+Units
+-----
+
+Each unit built apart (``make synth-units``). The latest path is the one with the least slack of
+those that end at a data pin of the unit. Paths that start at a unit port begin in the unit before
+it. The whole design meets by 4 ps in this build.
+
+================= ========== ========== ====== ================================================= =========
+Unit              Cells      Macros     Flops  Latest path                                       Slack
+                  (um2)      (um2)                                                               (ps)
+================= ========== ========== ====== ================================================= =========
+pmd_ingress       267        0          511    ``s_axis_tuser_i`` to ``index_q``                 +143
+pmd_rate_corr     2,506      0          5,332  ``operand_b_q`` to ``product_q`` (multiply)      +6
+pmd_log_norm      536        22,015     545    ``out_ready_i`` to log unit ``shift_fraction_q``  +52
+pmd_badpix        3,858      0          8,666  ``out_ready_i`` to bad-map read data              +177
+pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +128
+pmd_coef_store    312        11,558     322    ``table_write_i`` to group-map macro data         +19
+pmd_horner_array  2,858      0          3,576  lane ``depth_q`` to ``s1_operand_q``              +4
+pmd_out_pack      521        0          1,009  ``result_i`` to ``entry_q``                       +11
+pmd_cal_loader    713        0          1,013  ``start_i`` to ``state_q``                        +192
+pmd_view_seq      209        0          370    ``pixel_in_i`` to ``in_flight_q``                 +27
+pmd_stats         360        0          622    ``beat_i`` to ``counters_q``                      +88
+pmd_regs          195        0          241    ``paddr_i`` to ``desc_base_q``                    +131
+================= ========== ========== ====== ================================================= =========
+
+Building units apart costs about 1% of area against the flat build. A unit built apart gets a
+time budget at each of its ports, and the segments from an output register to its port show up to
+13 ps below zero (``pmd_regs`` ``enable_o``, ``pmd_stats`` outputs). These are shares of paths that
+end in the next unit and meet as a whole.
+
+Elaboration warnings
+--------------------
+
+``make elab`` reports reads that could pass the end of an array (SV-276). None of them can happen:
+
+* ``pmd_ram_1r1w``, 896-entry coefficient bank, default build without macros. The bank address is
+  ``{row, group}`` with the row below 14, and the wrapper asserts every read address in range.
+* ``pmd_rate_corr`` (``context_q``, ``starved_raw_q``) and ``pmd_log_norm`` (``in_data_i``,
+  ``air_entry``) at BINS 6. The bin index is three bits wide, and the schedule and step counter
+  only produce bins 0 to 5.
+
+They are left as they are, because a guard would add logic for values that never occur.
+
+Known issues
+------------
+
+* The figures rest on the synthesis estimate. No layout has been run, so the slack after placement
+  and clock-tree synthesis is not known.
+* The recovery checks of the internal reset meet by the estimate (least +19 ps in
+  ``make synth-units``), which assumes the reset tree that layout will build.
