@@ -180,7 +180,7 @@ module pmd_view_seq
 
   // OUTPUTS
   assign load_start_o             = start;
-  assign hold_granted_o           = granted_q;
+  assign hold_granted_o           = granted_q && hold_request_i;
   assign header_epoch_o           = epoch_q ^ pending_q;
   assign header_new_calibration_o = new_calibration_q || pending_q;
   assign hold_header_o            = hold_request_i;
