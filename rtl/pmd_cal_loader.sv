@@ -321,18 +321,22 @@ module pmd_cal_loader
   assign check_ok = check_fault == LOAD_OK;
   assign end_fault = !calibrated_i && !(tables_q.rate && tables_q.air && tables_q.bad && tables_q.map);
 
-  always_comb begin
-    fetch_start = 1'b0;
-    fetch_addr  = {desc_page_q, desc_slot_q, DESC_SHIFT'(0)};
-    fetch_beats = BEAT_W'(DESC_BEATS);
-    if (state_q == S_DESC_ISSUE) begin
-      fetch_start = 1'b1;
-    end else if (state_q == S_CHECK && check_ok) begin
-      fetch_start = 1'b1;
-      fetch_addr  = desc_source_q;
-      fetch_beats = desc_length_q[BEAT_SHIFT+:BEAT_W];
+  // The fetch starts one cycle after the state that asks for it, to keep the state
+  // decode off the burst registers. Its address and length sources are stable then.
+  logic fetch_table_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_start   <= 1'b0;
+      fetch_table_q <= 1'b0;
+    end else begin
+      fetch_start   <= (state_q == S_DESC_ISSUE) || (state_q == S_CHECK && check_ok);
+      fetch_table_q <= state_q == S_CHECK;
     end
   end
+
+  assign fetch_addr  = fetch_table_q ? desc_source_q : {desc_page_q, desc_slot_q, DESC_SHIFT'(0)};
+  assign fetch_beats = fetch_table_q ? desc_length_q[BEAT_SHIFT+:BEAT_W] : BEAT_W'(DESC_BEATS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
