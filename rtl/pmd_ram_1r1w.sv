@@ -236,7 +236,7 @@ module pmd_ram_1r1w #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   no_read_write_collision :
-  assert property (@(posedge clk_i) !(re_i && we_i && raddr_i == waddr_i))
+  assert property (@(posedge clk_i) re_i && we_i |-> raddr_i != waddr_i)
   else $error("read and write of address %0d in one cycle", raddr_i);
 
   read_address_in_range :
