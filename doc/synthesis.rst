@@ -25,8 +25,8 @@ Target                  What it runs
 
 Timing comes from the synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), which is what it builds against. Its plain path report times unbuffered nets by fan-out
-alone, before any repair, and gives several nanoseconds of false slack on the table write bus, so
-we do not use it. The synthesis tool trades all spare time for area, so slacks of a few
+alone, before any repair, and gives several nanoseconds of false negative slack on the table write
+bus, so we do not use it. The synthesis tool trades all spare time for area, so slacks of a few
 picoseconds are the expected result of a met clock, not a warning. No margin for layout is added
 in the constraints.
 
@@ -60,32 +60,35 @@ Whole block, flat build:
 =================================== =============== ========================
 Figure                              Value           Measured by
 =================================== =============== ========================
-Worst slack (layout estimate)       +15 ps          ``make synth``
-Latest path                         lane 6 multiply ``make synth``
+Worst slack (layout estimate)       +0.2 ps         ``make synth``
+Latest path                         lane 1 multiply ``make synth``
                                     (``s1_x_q`` to
                                     ``s2_value_q``)
-Cells                               88,037          ``make synth``
+Cells                               88,024          ``make synth``
 Total area                          46,422 um2      ``make synth``
 Standard-cell area                  12,849 um2      ``make synth``
 Macro area                          33,573 um2      ``make synth``
-Flops                               23,816          ``make synth``
+Flops                               23,818          ``make synth``
 Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
 =================================== =============== ========================
 
-The sequential cells take 7,194 um2 of the standard-cell area.
+The sequential cells take 7,195 um2 of the standard-cell area. The latest path is the 24 x 17
+multiply of a Horner lane with the choice of the root value behind it. Its slack moves by some
+15 ps between builds of nearly the same text, because the synthesis tool draws the cells anew.
 
 Macros (``make synth``):
 
-======================== ===================== ====== ============
-Memory                   Macro                 Count  Area (um2)
-======================== ===================== ====== ============
-air references, 2 copies ``fakeram_256x64``    32     22,015
-group map, 2 copies      ``fakeram_256x64``    4      2,752
-coefficient banks        ``fakeregfile_128x64`` 32    8,806
-======================== ===================== ====== ============
+======================== ======================== ====== ==========
+Memory                   Macro                    Count  Area (um2)
+======================== ======================== ====== ==========
+air references, 2 copies ``fakeram_256x64``       32     22,015
+group map, 2 copies      ``fakeram_256x64``       4      2,752
+coefficient banks        ``fakeregfile_128x64``   32     8,806
+======================== ======================== ====== ==========
 
 The bad-pixel map (64 x 64 bits a copy) and the rate table (32 x 72 bits a copy) are at or under
-the 4,096-bit limit and are built from flops.
+the 4,096-bit limit and are built from flops. Together they hold 12,800 of the flops, and the
+bad-pixel map with its read choice is the largest unit in standard cells.
 
 The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
 the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
@@ -103,15 +106,15 @@ Unit              Cells      Macros     Flops  Latest path                      
                   (um2)      (um2)                                                               (ps)
 ================= ========== ========== ====== ================================================= =========
 pmd_ingress       267        0          511    ``s_axis_tuser_i`` to ``index_q``                 +143
-pmd_rate_corr     2,506      0          5,332  ``operand_b_q`` to ``product_q`` (multiply)      +6
+pmd_rate_corr     2,506      0          5,332  ``operand_b_q`` to ``product_q`` (multiply)       +6
 pmd_log_norm      536        22,015     545    ``out_ready_i`` to log unit ``shift_fraction_q``  +52
 pmd_badpix        3,858      0          8,666  ``out_ready_i`` to bad-map read data              +177
 pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +128
 pmd_coef_store    312        11,558     322    ``table_write_i`` to group-map macro data         +19
 pmd_horner_array  2,858      0          3,576  lane ``depth_q`` to ``s1_operand_q``              +4
 pmd_out_pack      521        0          1,009  ``result_i`` to ``entry_q``                       +11
-pmd_cal_loader    713        0          1,013  ``start_i`` to ``state_q``                        +192
-pmd_view_seq      209        0          370    ``pixel_in_i`` to ``in_flight_q``                 +27
+pmd_cal_loader    714        0          1,015  ``m_axi_arready_i`` to fetch ``page_q``           +102
+pmd_view_seq      209        0          370    ``pixel_in_i`` to ``in_flight_q``                 +21
 pmd_stats         360        0          622    ``beat_i`` to ``counters_q``                      +88
 pmd_regs          195        0          241    ``paddr_i`` to ``desc_base_q``                    +131
 ================= ========== ========== ====== ================================================= =========
