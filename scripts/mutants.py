@@ -14,8 +14,10 @@ import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "resolution"]
+COLUMNS = ["id", "unit", "file", "line", "occurrence", "class", "operator", "test", "old", "new",
+           "resolution"]
 PER_CLASS = 15
+MAX_WAIVERS = 2
 
 # UNITS AND TESTS
 # Every RTL unit except the package, the generated log table and the top. A unit is tested by its
@@ -458,6 +460,7 @@ def command_draw(arguments):
                 "unit": path.stem.removeprefix("pmd_"),
                 "file": f"rtl/{path.name}",
                 "line": str(number),
+                "occurrence": occurrence(path.read_text().splitlines(), number, text),
                 "class": kind,
                 "operator": operator,
                 "test": UNIT_TESTS[path.stem],
@@ -493,11 +496,21 @@ def copy_tree(destination):
             stream.write("\ninclude dv/mutants.mk\n")
 
 
+def occurrence(lines, number, text):
+    """Ordinal of the line among identical lines of its file, as k/n."""
+    matches = [index for index, line in enumerate(lines, start=1) if line.strip() == text]
+    return f"{matches.index(number) + 1}/{len(matches)}"
+
+
 def locate(lines, row):
-    """Line index of the row's old text: the match nearest the recorded line, or None if gone."""
+    """Line index of the row's old text, or None if gone. The line is the same ordinal among
+    identical lines while their count is unchanged, else the one nearest the recorded line."""
     matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
     if not matches:
         return None
+    ordinal, count = (int(part) for part in row["occurrence"].split("/"))
+    if len(matches) == count:
+        return matches[ordinal - 1]
     recorded = int(row["line"]) - 1
     return min(matches, key=lambda index: abs(index - recorded))
 
@@ -625,7 +638,7 @@ def command_run(arguments):
     started = time.monotonic()
 
     # every test once on the unchanged copy, so that a failing test is never taken for a kill
-    tests = sorted({row["test"] for row in selected if resolution_kind(row) not in ("eqy", "waived")})
+    tests = sorted({row["test"] for row in selected if resolution_kind(row) != "eqy"})
     baseline = {}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
@@ -637,8 +650,6 @@ def command_run(arguments):
             kind = resolution_kind(row)
             if kind == "eqy":
                 futures[pool.submit(run_proof, build, row)] = ("row", row["id"])
-            elif kind == "waived":
-                continue
             else:
                 futures[pool.submit(run_row, build, row, arguments.wall_limit)] = ("row", row["id"])
         for future in concurrent.futures.as_completed(futures):
@@ -662,13 +673,9 @@ def command_run(arguments):
         if outcome != "passed":
             bad.append(f"baseline of {test} did not pass: {outcome}, {detail}")
     for row in selected:
-        kind = resolution_kind(row)
-        if kind == "waived":
+        verdict, detail, _ = results[row["id"]]
+        if verdict == "survived" and resolution_kind(row) == "waived":
             verdict, detail = "waived", row["resolution"].split(":", 1)[1].strip()
-        else:
-            verdict, detail, _ = results[row["id"]]
-            if verdict == "survived" and kind == "waived":
-                verdict = "waived"
         base = baseline.get(row["test"])
         if verdict == "killed" and base is not None and base[0] != "passed":
             verdict = "unjudged"
@@ -676,6 +683,10 @@ def command_run(arguments):
         lines.append(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}")
         if verdict not in ("killed", "equivalent", "waived"):
             bad.append(f"{row['id']} {verdict}: {detail}")
+
+    waivers = [row["id"] for row in rows if resolution_kind(row) == "waived"]
+    if len(waivers) > MAX_WAIVERS:
+        bad.append(f"{len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVERS} allowed")
 
     report = build / "results.tsv"
     report.write_text("id\tunit\ttest\toutcome\tdetail\n" + "\n".join(lines) + "\n")
@@ -702,6 +713,20 @@ def run_proof(build, row):
         shutil.copy2(ROOT / row["file"], side / row["file"])
     if not apply_fault(gate, row):
         return "line gone", "old text not found", 0.0
+    # assertions drive no logic and not all of them parse in the proof front end, so both
+    # sides lose the same assertion section
+    for side in (gold, gate):
+        path = side / row["file"]
+        kept = []
+        skipping = False
+        for line in path.read_text().splitlines(keepends=True):
+            if line.strip() == "// ASSERTIONS":
+                skipping = True
+            if line.strip().startswith("endmodule"):
+                skipping = False
+            if not skipping:
+                kept.append(line)
+        path.write_text("".join(kept))
     top = pathlib.Path(row["file"]).stem
     script = folder / "mutant.eqy"
     script.write_text(
