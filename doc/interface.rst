@@ -1143,6 +1143,114 @@ Concurrent requests
    * - An APB access in the first cycle after reset.
      - Completes normally with reset values.
 
+Commit protocol model
+---------------------
+
+The commit protocol is model-checked with rumur. The model is
+``model/commit.m`` and ``model/run.sh`` runs it for the one-beat and the
+two-beat header, then applies each known fault below to a copy of the model
+and checks that it is caught.
+
+The model holds the loader with up to three lists from reset, each loading
+any subset of AIR, MAP and two coefficient groups, with degree 1 or 2, in
+normal or quiesced mode, and with an abort possible at any step. It holds the
+two epoch records with the derivation rule, the held and merged START, the
+pending and immediate commit, and the quiesced verify pass, hold and write
+pass. On the input side it has headers that wait on the link with TVALID
+high, views of two pixels that are padded before a waiting header or at the
+idle timeout, and two-beat headers with their abort. Two pixels can be in
+flight at once. Each reads AIR, then MAP, then its group, and any stage can
+stall for any time, so pixels of two epochs overlap in every order.
+
+It checks the following:
+
+* No write reaches a table copy or a group that a pixel in flight, the active
+  view or a future view of a live epoch reads.
+* Every read returns the content committed for the pixel's epoch, so every
+  pixel of a view uses the set committed before its header.
+* A commit never selects an unloaded copy or an invalid group, and the set
+  checked at the end of a list is unchanged when it commits.
+* An epoch record is never replaced while its epoch is live, and the active
+  view always belongs to the active epoch.
+* From every reachable state the list can end, the commit can happen, a held
+  START can be captured and the pipeline can drain. This progress check runs
+  with two lists, and the other checks with three.
+
+The model leaves out the following, which the tests cover instead:
+
+* Cycle timing. Stages stall for any time, which includes every timing of
+  the RTL, so there is no separate cycle-level pipeline model. The pipeline
+  writes protocol state only through the in-flight counters and the view
+  active state, and both are modelled.
+* RATE and BAD, which behave as AIR does, and every parameter but the degree.
+* Reset, CTRL.ENABLE, cut and orphan beats, the record FIFO and SEQ_GAP.
+* More than two groups, two pixels in flight, two pixels a view or three
+  lists. Descriptors are taken in a fixed order (AIR, MAP, then groups in
+  ascending order).
+* Fairness. The progress checks show that no reachable state is stuck, not
+  that every run makes progress.
+
+Faults that the model catches, each with the test that covers it in the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - fault
+     - failing case found
+     - test
+   * - own_record
+     - The new record derived from the epoch's own older record selects a
+       never-written MAP copy after an AIR-only reload.
+     - test_reload_air_only
+   * - no_first_commit_rule
+     - An incomplete first list commits over unloaded copies.
+     - test_first_list_incomplete
+   * - start_while_pending
+     - A list captured while a commit is pending rewrites a group of the
+       pending set, which then commits over an invalid group.
+     - test_start_while_pending
+   * - start_before_drain
+     - A list captured before the old epoch drains commits over that
+       epoch's record while its pixels are still in flight.
+     - test_start_before_drain
+   * - pads_not_active
+     - An immediate commit during padding lets the next list write a group
+       that the pads still read.
+     - test_commit_timeout_pad
+   * - flux_not_active
+     - An immediate commit between the header beat and the flux beat leaves
+       the view's real pixels on the old epoch after the flip.
+     - test_commit_between_header_beats
+   * - no_live_check
+     - A coefficient write reaches a group that the active map uses.
+     - test_coef_live_group
+   * - write_pass_before_drain
+     - The quiesced write pass and its commit run while a view of the old
+       epoch is still active.
+     - test_quiesce_write_after_drain
+   * - header_during_hold
+     - A header accepted during the hold opens a view that the quiesced
+       commit then overtakes.
+     - test_quiesce_header_held
+   * - hold_blocks_padding
+     - If the hold also stopped padding, a short view with the next header
+       waiting would never end and the quiesced list would never finish.
+     - test_quiesce_pads_short_view
+
+Writing the model settled these rules, which are given in the sections above:
+a waiting header pads a short view during the hold, a header accepted in a
+commit cycle samples the new epoch, INVALID in the verify pass counts the
+verified groups, INCOMPLETE applies again after LOST, reset clears the group
+valid bits, and pads read every table and count as in flight.
+
+The last run of ``model/run.sh`` found no error in either header build and
+caught every fault above. The safety checks explored 8.4 million states for
+the one-beat header and 9.7 million for the two-beat header, in 85 to 166
+seconds each on eight threads of a loaded machine, and each progress check
+took under 10 seconds. The whole script took about 7 minutes, most of it in
+compiling and running the two safety checks.
+
 Design notes
 ------------
 
