@@ -32,53 +32,51 @@ module pmd_badpix
   localparam int unsigned BIT_W = 6;  // pixel within a bad-map word
   localparam int unsigned MAP_WORD_W = 1 << BIT_W;
   localparam int unsigned WORD_ADDR_W = PIX_W - BIT_W;
-  localparam int unsigned WORDS = CFG.PIXELS_MAX >> BIT_W;
   localparam int unsigned COPIES = 2;
 
   typedef logic [BINS-1:0][X_W-1:0] bins_t;
 
   // BAD MAP
-  logic                                   map_read;
-  logic                                   map_read_copy;
-  logic [     COPIES-1:0]                 map_write_hit;
-  logic [     COPIES-1:0]                 map_read_hit;
-  logic [     COPIES-1:0][MAP_WORD_W-1:0] map_rdata;
-  logic [WORD_ADDR_W-1:0]                 map_write_addr;
-  logic [WORD_ADDR_W-1:0]                 map_read_addr;
+  // Both copies share one two-port RAM with the copy as the top address bit, so that the map
+  // fits one macro. The loader writes only a copy that no pixel reads, so the ports never meet
+  // on one address.
+  localparam int unsigned MAP_DEPTH = COPIES << WORD_ADDR_W;
+
+  logic                   map_read;
+  logic                   map_read_copy;
+  logic                   map_write;
+  logic [ MAP_WORD_W-1:0] map_rdata;
+  logic [WORD_ADDR_W-1:0] map_write_addr;
+  logic [WORD_ADDR_W-1:0] map_read_addr;
 
   assign map_read = in_valid_i && in_ready_o;
   assign map_read_copy = select_i[in_data_i.tag.epoch].bad;
   assign map_read_addr = in_data_i.tag.index[PIX_W-1:BIT_W];
+  assign map_write = table_write_valid_i && table_write_i.table_id == TABLE_BAD;
   assign map_write_addr = table_write_i.addr[WORD_ADDR_W-1:0];
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_map_copy
-    assign map_write_hit[c] = table_write_valid_i && table_write_i.table_id == TABLE_BAD
-        && table_write_i.copy == 1'(c);
-    assign map_read_hit[c] = map_read && map_read_copy == 1'(c);
-
-    pmd_ram_1p #(
-        .DEPTH(WORDS),
-        .WIDTH(MAP_WORD_W)
-    ) u_bad_ram (
-        .clk_i  (clk_i),
-        .en_i   (map_write_hit[c] || map_read_hit[c]),
-        .we_i   (map_write_hit[c]),
-        .addr_i (map_write_hit[c] ? map_write_addr : map_read_addr),
-        .wdata_i(table_write_i.data[MAP_WORD_W-1:0]),
-        .rdata_o(map_rdata[c])
-    );
-  end
+  pmd_ram_1r1w #(
+      .DEPTH(MAP_DEPTH),
+      .WIDTH(MAP_WORD_W)
+  ) u_bad_ram (
+      .clk_i  (clk_i),
+      .re_i   (map_read),
+      .raddr_i({map_read_copy, map_read_addr}),
+      .rdata_o(map_rdata),
+      .we_i   (map_write),
+      .waddr_i({table_write_i.copy, map_write_addr}),
+      .wdata_i(table_write_i.data[MAP_WORD_W-1:0])
+  );
 
   // LOOKAHEAD
   // The map word of the lookahead pixel stays on the RAM output until the next
   // input handshake, which is also the cycle this pixel moves on.
   logic        look_valid_q;
   line_pixel_t look_q;
-  logic        look_copy_q;
   logic        look_bad;
   logic        look_move;
 
-  assign look_bad = map_rdata[look_copy_q][look_q.tag.index[BIT_W-1:0]];
+  assign look_bad = map_rdata[look_q.tag.index[BIT_W-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,8 +88,7 @@ module pmd_badpix
 
   always_ff @(posedge clk_i) begin
     if (map_read) begin
-      look_q      <= in_data_i;
-      look_copy_q <= map_read_copy;
+      look_q <= in_data_i;
     end
   end
 
@@ -215,7 +212,8 @@ module pmd_badpix
   ))
   else $error("output pixel changed before its handshake");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(map_write_hit & map_read_hit)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(map_write && map_read && table_write_i.copy == map_read_copy))
   else $error("bad-map write hit the copy being read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
