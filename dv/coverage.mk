@@ -67,7 +67,8 @@ coverage-run-$(1): $(COVERAGE_DIR)/model/$(2)/Vtop
 	 PYTHONPATH=$(DV_PYTHONPATH) \
 	 PMD_RUN_DIR=$(CURDIR)/$$(RUN_DIR) \
 	 timeout --kill-after=30 $(COVERAGE_WALL_LIMIT) \
-	 $(CURDIR)/$$(RUN_MODEL) +verilator+coverage+file+coverage.dat $$(RUN_OPTIONS) \
+	 $(CURDIR)/$$(RUN_MODEL) --coverage-per-instance +verilator+coverage+file+coverage.dat \
+	   $$(RUN_OPTIONS) \
 	 > sim.log 2>&1; \
 	 echo $$$$? > exit_status
 endef

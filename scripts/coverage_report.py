@@ -96,8 +96,18 @@ class Exclusion:
         if match is None:
             raise ReportError(f"{self.origin}: line range or /pattern/ expected, got {self.where}")
         pattern = re.compile(match.group(1))
-        return {number for number, source_line in enumerate(text, start=1)
-                if pattern.search(source_line)}
+        if "\\n" not in match.group(1):
+            return {number for number, source_line in enumerate(text, start=1)
+                    if pattern.search(source_line)}
+
+        # a pattern with \n spans lines and excludes every line of each match
+        whole = "\n".join(text)
+        found = set()
+        for spanned in pattern.finditer(whole):
+            first = whole.count("\n", 0, spanned.start()) + 1
+            last = whole.count("\n", 0, spanned.end()) + 1
+            found.update(range(first, last + 1))
+        return found
 
 
 def read_exclusions(path):
@@ -127,13 +137,45 @@ def read_cover_points(path):
 
 
 # MERGE
+def write_points(path, points):
+    lines = ["# SystemC::Coverage-3"]
+    for fields in points:
+        key = "".join(f"{KEY_SEPARATOR}{name}{VALUE_SEPARATOR}{value}"
+                      for name, value in fields.items() if name != "count")
+        lines.append(f"C '{key}' {fields['count']}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def collapse(points):
+    # Runs write every point per instance, so that each cover property of a generate loop keeps
+    # its own name. Line and branch points drop the instance and sum over the module's instances.
+    merged = collections.OrderedDict()
+    for fields in points:
+        if fields.get("t") != "user":
+            fields = {name: value for name, value in fields.items() if name != "h"}
+        key = tuple((name, value) for name, value in fields.items() if name != "count")
+        if key in merged:
+            merged[key]["count"] += fields["count"]
+        else:
+            merged[key] = dict(fields)
+    return list(merged.values())
+
+
 def merge(tool, runs, output):
     missing = [str(run) for run in runs if not (run / "coverage.dat").is_file()]
     if missing:
         raise ReportError("no coverage data from " + ", ".join(missing))
     merged = output / "merged.dat"
     info = output / "merged.info"
-    inputs = [str(run / "coverage.dat") for run in runs]
+    collapsed = output / "runs"
+    collapsed.mkdir(exist_ok=True)
+    inputs = []
+    for run in runs:
+        points = read_points(run / "coverage.dat")
+        if not points:
+            raise ReportError(f"no coverage points in {run / 'coverage.dat'}")
+        inputs.append(str(collapsed / f"{run.name}.dat"))
+        write_points(pathlib.Path(inputs[-1]), collapse(points))
     for arguments in (["--write", str(merged)], ["--write-info", str(info)],
                       ["--annotate", str(output / "annotated"), "--annotate-min", "1"]):
         result = subprocess.run([tool, *arguments, *inputs], capture_output=True, text=True)
@@ -190,10 +232,10 @@ def cover_results(points, expected):
     for point in points:
         if point.get("t") != "user":
             continue
-        name = point.get("o", "")
-        scope = point.get("h", "").split(".u_cover", 1)
-        if len(scope) == 2 and scope[1]:
-            name = scope[1].lstrip(".") + "." + name
+        # the instance path below the bound checker, with Verilator's escapes undone
+        name = point.get("h", "").split(".u_cover.", 1)[-1]
+        for escape, character in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+            name = name.replace(escape, character)
         counts[name] += point["count"]
     results = []
     for name, description in expected:

@@ -1,0 +1,257 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL, and the test plan's cover points, with Verilator,
+because the simulator that runs ``make test`` does not report code coverage. ``make coverage``
+builds one Verilator model for each configuration that the top-level tests use (the default build
+and the BINS 2 and BINS 6 builds) with ``dv/top/pmd_cover.sv`` bound into ``pmd_top``. It then
+runs every top-level test of ``dv/top/tests.mk`` on the model of its build, with the same cocotb
+testbench, test filter and seed as ``make test``, and merges the counts of all runs. The unit tests
+are not part of the figure.
+
+Run it as ``make -j8 coverage`` so that the runs share the machine's cores. The report is written
+to ``build/coverage/report``:
+
+* ``summary.txt`` holds the table below, the cover points and the test results,
+* ``uncovered.txt`` lists every missed line and branch with its source text,
+* ``excluded.txt`` lists every excluded line with its reason,
+* ``annotated/`` and ``merged.info`` hold the annotated sources and an lcov file.
+
+Target
+------
+
+The target is 90 % of the RTL's lines and 90 % of its branches, counted over every file under
+``rtl/`` once the exclusions are applied, and every cover point hit. The report also fails on a run
+with no coverage file, a cover point missing from the data, an exclusion that matches no line or
+whose lines were reached, and a failed test that is not a known issue.
+
+Line and branch counts are per module, so a line counts as covered when any instance of its module
+reached it. The cover points are counted per instance, so each lane and each loop index of
+``pmd_cover`` has its own point.
+
+Results
+-------
+
+Measured by ``make coverage`` at the default build and the BINS 2 and BINS 6 builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 10 16 10
+
+   * - file
+     - lines hit
+     - %
+     - branches hit
+     - %
+   * - rtl/pmd_badpix.sv
+     - 51/51
+     - 100.0
+     - 23/23
+     - 100.0
+   * - rtl/pmd_cal_fetch.sv
+     - 48/50
+     - 96.0
+     - 55/57
+     - 96.5
+   * - rtl/pmd_cal_groups.sv
+     - 32/32
+     - 100.0
+     - 19/19
+     - 100.0
+   * - rtl/pmd_cal_loader.sv
+     - 211/236
+     - 89.4
+     - 64/73
+     - 87.7
+   * - rtl/pmd_cal_sink.sv
+     - 59/59
+     - 100.0
+     - 68/68
+     - 100.0
+   * - rtl/pmd_coef_store.sv
+     - 32/32
+     - 100.0
+     - 11/11
+     - 100.0
+   * - rtl/pmd_crc32.sv
+     - 10/10
+     - 100.0
+     - 3/3
+     - 100.0
+   * - rtl/pmd_distrib.sv
+     - 70/70
+     - 100.0
+     - 28/28
+     - 100.0
+   * - rtl/pmd_fifo.sv
+     - 17/17
+     - 100.0
+     - 16/16
+     - 100.0
+   * - rtl/pmd_horner_array.sv
+     - 16/16
+     - 100.0
+     - 5/5
+     - 100.0
+   * - rtl/pmd_horner_lane.sv
+     - 144/149
+     - 96.6
+     - 175/182
+     - 96.2
+   * - rtl/pmd_ingress.sv
+     - 138/138
+     - 100.0
+     - 53/54
+     - 98.1
+   * - rtl/pmd_log_norm.sv
+     - 69/69
+     - 100.0
+     - 31/31
+     - 100.0
+   * - rtl/pmd_log_table.sv
+     - 277/292
+     - 94.9
+     - 0/0
+     - 100.0
+   * - rtl/pmd_log_unit.sv
+     - 47/47
+     - 100.0
+     - 19/19
+     - 100.0
+   * - rtl/pmd_out_pack.sv
+     - 65/65
+     - 100.0
+     - 25/25
+     - 100.0
+   * - rtl/pmd_pkg.sv
+     - 14/14
+     - 100.0
+     - 1/1
+     - 100.0
+   * - rtl/pmd_ram_1p.sv
+     - 6/6
+     - 100.0
+     - 8/8
+     - 100.0
+   * - rtl/pmd_ram_1r1w.sv
+     - 6/6
+     - 100.0
+     - 8/8
+     - 100.0
+   * - rtl/pmd_rate_corr.sv
+     - 148/151
+     - 98.0
+     - 68/69
+     - 98.6
+   * - rtl/pmd_regs.sv
+     - 160/160
+     - 100.0
+     - 28/28
+     - 100.0
+   * - rtl/pmd_reset_sync.sv
+     - 5/5
+     - 100.0
+     - 2/2
+     - 100.0
+   * - rtl/pmd_rotator.sv
+     - 13/13
+     - 100.0
+     - 16/16
+     - 100.0
+   * - rtl/pmd_stats.sv
+     - 42/42
+     - 100.0
+     - 18/18
+     - 100.0
+   * - rtl/pmd_view_seq.sv
+     - 56/57
+     - 98.2
+     - 26/27
+     - 96.3
+   * - total
+     - 1736/1787
+     - 97.1
+     - 770/791
+     - 97.3
+
+The run took 7 minutes on 8 cores with all three models rebuilt, on a machine that was shared
+with other jobs.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 101 of the 109.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 10
+
+   * - group
+     - points
+     - hit
+   * - pad, cut, orphan, gap, idle close, two-beat header abort
+     - 7
+     - 7
+   * - commit at a header and between views, held header, quiesced hold
+     - 4
+     - 4
+   * - output stall longer than a rotation, and one that reaches the input
+     - 2
+     - 2
+   * - pixel flags on output beats
+     - 7
+     - 7
+   * - trailer summary bits
+     - 6
+     - 6
+   * - loader errors
+     - 11
+     - 3
+   * - lane starts, and each lane's fetch at each phase
+     - 72
+     - 72
+
+The loader errors that no top-level test reaches are AXI, CRC, TYPE, ALIGN, GROUP, INVALID,
+MAP_ENTRY and LOST. The two-beat header abort can only occur below BINS 4, so it is hit by the
+BINS 2 runs.
+
+Exclusions
+----------
+
+Each exclusion is listed in ``dv/coverage_exclusions.txt`` with its reason. There are two kinds:
+
+* constant functions in the package, the CRC, the RAM wrappers, the Horner lane and the loader,
+  which Verilator instruments although they run only while the design elaborates,
+* the default branch of the loader's list state machine, whose state register only takes the
+  eleven named states.
+
+They remove 160 instrumented lines. The report fails if an excluded line is ever reached.
+
+Missed lines
+------------
+
+These lines were missed by ``make coverage`` and need tests rather than exclusions:
+
+* loader: the TYPE, ALIGN (descriptor and list base), CRC, INVALID and MAP_ENTRY checks, AXI read
+  errors in the descriptor and data states, the drain state, the page step when the descriptor
+  slot wraps, a quiesced list of no descriptors at the hold grant, and the LOST result,
+* fetch: the stop that the loader's drain state gives after a read error,
+* view sequencer: a lost calibration set, which clears the calibrated state,
+* Horner lane: saturation of the pre-add and the accumulator, and the RANGE flag raised from the
+  lane's own overflow,
+* rate corrector: negative gain saturation and a negative corrected count,
+* log table: exponents 15, 17 to 25 and 27 to 31, which need flux counts of those magnitudes,
+* ingress: the idle counter at its ceiling, which takes 2^24 idle cycles.
+
+Differences from the simulator
+------------------------------
+
+The same tests do not all give the same result on Verilator:
+
+* ``top.random_start`` fails on Verilator. A flop behind the reset synchronizer that starts low
+  sees no falling reset edge, so the flops it resets keep their random values until the first
+  clock edge, and the testbench sees ``s_axis_tready`` or ``m_axis_tvalid`` high in the first
+  cycle. The result depends on the seed of the random start state.
+* ``top.registers``, ``top.reset_mid_view`` and ``top.reset_mid_load`` are known issues on the
+  simulator but pass on Verilator.
