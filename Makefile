@@ -94,6 +94,19 @@ $(eval $(call cocotb_unit,unit.coef_store,dv/unit/coef_store,tb_coef_store,dv/un
 $(eval $(call cocotb_unit,unit.horner_lane,dv/unit/horner_lane,tb_horner_lane,dv/unit/horner_lane/files.f,test_horner_lane,))
 $(eval $(call cocotb_unit,unit.cal_loader,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,))
 
+# Swept builds of the units
+$(eval $(call cocotb_unit,unit.coef_store.lanes4,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,+define+PMD_LANES=4))
+$(eval $(call cocotb_unit,unit.coef_store.lanes16,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,+define+PMD_LANES=16))
+$(eval $(call cocotb_unit,unit.cal_loader.bins3,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=3 +define+PMD_PIXELS_MAX=1024))
+$(eval $(call cocotb_unit,unit.cal_loader.bins6,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=6 +define+PMD_LANES=16 +define+PMD_MAX_DEGREE=4 +define+PMD_PIXELS_MAX=2048))
+$(eval $(call cocotb_unit,unit.log_norm.bins2,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=2 +define+PMD_PIXELS_MAX=256 +define+PMD_LANES=4))
+$(eval $(call cocotb_unit,unit.log_norm.bins6,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=6))
+
+# Self-checking testbenches: name, toplevel, file list, seed, options.
+$(eval $(call sv_unit,unit.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,))
+$(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))
+$(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotator_check,formal/rotator/files.f,1,+define+PMD_LANES=$(lanes))))
+
 # TOP-LEVEL TESTS
 include dv/top/tests.mk
 
