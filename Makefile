@@ -10,7 +10,7 @@ include tools/flow.mk
 
 # BUILDS
 # The default build uses the shipped file list, each swept build a list of its own.
-SWEPT_BUILDS := bins2 bins6
+SWEPT_BUILDS := bins2 bins6 lanes4 lanes16
 BUILDS := default $(SWEPT_BUILDS)
 build_sources = $(if $(filter default,$(1)),-f rtl/pmd.f,-f rtl/build_$(1).f)
 
