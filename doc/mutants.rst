@@ -1,0 +1,307 @@
+Mutants
+=======
+
+The mutants are deliberate test bugs. Each one changes exactly one line of the RTL, in a copy of
+the tree under the build folder, and runs the test named in its row against that copy. The
+RTL in ``rtl/`` is never changed. A mutant is killed when the test reports a failure, the
+simulator logs a failed assertion or ``$error``, or the testbench watchdog fires. A build error
+or a wall-clock time-out is not a kill.
+
+The table is ``dv/mutants.tsv``. ``scripts/mutants.py draw`` wrote it and ``make mutants`` runs it.
+A single row runs with ``make mutant-<id>`` (for example ``make mutant-M07``).
+
+Drawing
+-------
+
+The candidate lines are those of every unit in ``rtl/pmd_*.sv`` except the package, the generated
+log table and the top. The script leaves out comments, blank lines, declarations, parameters,
+loop headers, generate conditions, lines under a preprocessor condition, the assertion section at
+the end of each module and lint pragmas. It also leaves out the assignments in a reset branch,
+because they set constants rather than logic.
+
+Each candidate is classed as control (conditions, pure boolean handshakes and enables, and
+assignments to state, counters and flags) or data (arithmetic, shifts and payload muxing). We
+shuffle each class with ``shuf`` and a fixed byte stream made from SHA-256 over a seed, and take
+15 control and 15 data lines, one a unit on the first pass so that the draw spreads across the
+units. The first draw used the seed ``pmd_mutants_1``. A row leaves the table only when it does
+not build or its line is gone, and a later draw (seed ``pmd_mutants_2`` and on) only adds rows.
+
+The fault of each line comes from a fixed list of operators, tried in this order from a start
+fixed by a hash of the file name and line text, and the first that applies is taken:
+
+* relational: ``==`` and ``!=`` swapped, ``<`` to ``>=``, ``>`` to ``<=`` and back
+* logical: ``&&`` and ``||`` swapped
+* bitwise: ``&`` and ``|`` swapped
+* arithmetic: ``+`` and ``-`` swapped
+* ternary: the arms of ``?:`` swapped
+* negation: an ``if`` condition inverted, or a ``!`` dropped
+* constant: ``1'b0`` and ``1'b1``, or ``'0`` and ``'1``, swapped
+* drop term: the last term of an ``&&`` or ``||`` chain, or a ``+ 1``, dropped
+* shift: ``<<`` and ``>>`` swapped
+
+Each row is checked by the unit test of its unit where the Makefile has one, and by a top-level
+test otherwise. Before the mutants run, every test also runs on an unchanged copy, so that a test
+that already fails is never counted as a kill.
+
+Results
+-------
+
+``make mutants`` took 98 seconds on 8 cores with six runs at a time. An earlier run took
+350 seconds while other simulations loaded the machine. The table below gives each row as it
+stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Old
+     - New
+     - Test
+     - Outcome
+   * - M01
+     - ingress
+     - 289
+     - ``flux_fault_q <= 1'b0;``
+     - ``flux_fault_q <= 1'b1;``
+     - unit.ingress
+     - waived
+   * - M02
+     - cal_loader
+     - 580
+     - ``tables_q <= '0;``
+     - ``tables_q <= '1;``
+     - unit.cal_loader
+     - killed
+   * - M03
+     - cal_sink
+     - 58
+     - ``entry_error = 1'b1;``
+     - ``entry_error = 1'b0;``
+     - unit.cal_loader
+     - killed
+   * - M04
+     - horner_lane
+     - 366
+     - ``range_q[set_index] <= 1'b0;``
+     - ``range_q[set_index] <= 1'b1;``
+     - unit.horner_lane
+     - killed
+   * - M05
+     - cal_groups
+     - 73
+     - ``valid_q <= valid_q | range_q;``
+     - ``valid_q <= valid_q & range_q;``
+     - unit.cal_loader
+     - killed
+   * - M06
+     - rate_corr
+     - 200
+     - ``load_first_bin = 1'b0;``
+     - ``load_first_bin = 1'b1;``
+     - unit.rate_corr
+     - killed
+   * - M07
+     - view_seq
+     - 114
+     - ``pending_q <= 1'b0;``
+     - ``pending_q <= 1'b1;``
+     - top.malformed_views
+     - killed
+   * - M08
+     - distrib
+     - 151
+     - ``end else if (!issue_fire && credit_return_i) begin``
+     - ``end else if (!(!issue_fire && credit_return_i)) begin``
+     - unit.horner_lane
+     - killed
+   * - M09
+     - log_norm
+     - 85
+     - ``(step >= STEP_FIRST_BIN) ?``
+     - ``(step < STEP_FIRST_BIN) ?``
+     - unit.log_norm
+     - killed
+   * - M10
+     - coef_store
+     - 195
+     - ``map_req_valid_i && (map_req_copy_i == copy[0])``
+     - ``map_req_valid_i || (map_req_copy_i == copy[0])``
+     - unit.coef_store
+     - killed
+   * - M11
+     - badpix
+     - 112
+     - ``(!center_replace || center_q.tag.row_end || look_valid_q)``
+     - ``(!center_replace || center_q.tag.row_end)``
+     - unit.log_norm
+     - killed
+   * - M12
+     - cal_fetch
+     - 60
+     - ``to_boundary < (OFFSET_W + 1)'(BURST_MAX)``
+     - ``to_boundary < (OFFSET_W - 1)'(BURST_MAX)``
+     - eqy
+     - equivalent
+   * - M13
+     - crc32
+     - 74
+     - ``end else if (clear_i) begin``
+     - ``end else if (!(clear_i)) begin``
+     - unit.cal_loader
+     - killed
+   * - M14
+     - out_pack
+     - 190
+     - ``out_valid_q <= 1'b1;``
+     - ``out_valid_q <= 1'b0;``
+     - top.output_backpressure
+     - killed
+   * - M15
+     - ram_1p
+     - 74
+     - ``if (cost < best_cost) begin``
+     - ``if (!(cost < best_cost)) begin``
+     - mutants.ram_tiling
+     - killed (new test)
+   * - M16
+     - view_seq
+     - 161
+     - ``in_flight_q[e] <= in_flight_q[e] - 1'b1;``
+     - ``in_flight_q[e] <= in_flight_q[e];``
+     - mutants.third_load
+     - killed (new test)
+   * - M17
+     - regs
+     - 197
+     - ``writable = 1'b1;``
+     - ``writable = 1'b0;``
+     - top.flux_normalization
+     - killed
+   * - M18
+     - ingress
+     - 297
+     - ``? row_last_q : column_q - 1'b1;``
+     - ``? row_last_q : column_q;``
+     - unit.ingress
+     - killed
+   * - M19
+     - cal_groups
+     - 44
+     - ``assign ones = '1;``
+     - ``assign ones = '0;``
+     - unit.cal_loader
+     - killed
+   * - M20
+     - ram_1r1w
+     - 68
+     - ``words << 1, width``
+     - ``words >> 1, width``
+     - mutants.ram_wrappers
+     - killed
+   * - M21
+     - rate_corr
+     - 199
+     - ``load_bin       = '0;``
+     - ``load_bin       = '1;``
+     - unit.rate_corr
+     - survived (open)
+   * - M22
+     - cal_fetch
+     - 63
+     - ``{1'b0, offset_q} + (OFFSET_W + 1)'(length)``
+     - ``{1'b1, offset_q} + (OFFSET_W + 1)'(length)``
+     - unit.cal_loader
+     - killed
+   * - M23
+     - horner_lane
+     - 271
+     - ``walk_root ? pre_sum : SUM_W'($signed(pre_operand))``
+     - ``walk_root ? SUM_W'($signed(pre_operand)) : pre_sum``
+     - unit.horner_lane
+     - killed
+   * - M24
+     - log_norm
+     - 202
+     - ``air_write_hit[c] ? air_write_addr : next_slot.pixel.index``
+     - ``air_write_hit[c] ? next_slot.pixel.index : air_write_addr``
+     - unit.log_norm
+     - killed
+   * - M25
+     - reset_sync
+     - 19
+     - ``sync_q <= {sync_q[STAGES-2:0], 1'b1};``
+     - ``sync_q <= {sync_q[STAGES-2:0], 1'b0};``
+     - top.random_start
+     - killed
+   * - M27
+     - rotator
+     - 27
+     - ``{1'b0, row & low_mask}``
+     - ``{1'b0, row | low_mask}``
+     - unit.coef_store
+     - killed
+   * - M28
+     - log_unit
+     - 61
+     - ``in_value_i << (~leading_one)``
+     - ``in_value_i >> (~leading_one)``
+     - unit.log_unit
+     - killed
+   * - M29
+     - out_pack
+     - 92
+     - ``$signed(value) >>> shift``
+     - ``$signed(value) <<< shift``
+     - top.output_backpressure
+     - killed
+   * - M30
+     - cal_loader
+     - 242
+     - ``coef_length = '0;``
+     - ``coef_length = '1;``
+     - unit.cal_loader
+     - waived
+   * - M31
+     - ram_1p
+     - 70
+     - ``best_cost = '1;``
+     - ``best_cost = '0;``
+     - mutants.ram_tiling
+     - killed (new test)
+
+Line numbers are those at the draw, and the old and new text in the table is cut to the part
+that changes. ``dv/mutants.tsv`` holds each whole line.
+
+In all, 23 rows were killed by their first test and 3 by a test added for them, 1 was proved
+equivalent, 2 are waived and 1 survives. One row did not build and left the table:
+
+* M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
+  ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
+  (``unsupported: a value this wide``). M31 was drawn in its place.
+
+Survivors
+---------
+
+* M12 survived unit.cal_loader. The cast keeps ``BURST_MAX`` (16) whole at either width, and eqy
+  proves the mutated ``pmd_cal_fetch`` equal to the original at the default build. ``make
+  mutants`` runs the proof again instead of the test.
+* M15 and M31 survived mutants.ram_wrappers, because the wrong choice of macro still stores data
+  correctly. They change only the area. The new test mutants.ram_tiling
+  (``dv/unit/ram_tiling/tb_ram_tiling.sv``) checks, with macros mapped, that each memory uses
+  the macro kind of least footprint, computed in the testbench from the macro sizes.
+* M16 survived top.malformed_views and also loader.second_full_load_under_traffic. An epoch
+  whose in-flight count never falls only blocks the load after next, so the new test
+  mutants.third_load (``dv/top/test_mutants_extra.py``) runs two reloads under traffic.
+* M01 is waived. At BINS 4 and up the line is not built, and at BINS 2 and 3 the value is dead.
+  A two-beat header is always followed by a flux take or a flux abort, both of which rewrite
+  ``flux_fault_q``, and the view record cannot be pushed before that.
+* M30 is waived. ``degree_q`` is captured from the DEGREE register, which resets to 1 and
+  refuses 0 and values above MAX_DEGREE, so the default length is never read.
+* M21 survives and is not resolved. The bin index chosen in a T1, T2 or idle slot is not used,
+  because T1 and T2 replace the count operand and only bin products are written. We tried eqy with
+  the multiplier pipeline left unmatched, and the partitions were not equivalent. This is because
+  a stall can hold the pipeline registers indefinitely, so induction over a partition does not
+  close. The waiver limit is two, so ``make mutants`` fails on this row until a proof or a test
+  closes it.
