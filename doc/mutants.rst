@@ -198,7 +198,7 @@ stands.
      - 68
      - ``words << 1, width``
      - ``words >> 1, width``
-     - mutants.ram_wrappers
+     - unit.ram_wrappers.macros
      - killed
    * - M21
      - rate_corr
@@ -287,8 +287,8 @@ Survivors
 * M12 survived unit.cal_loader. The cast keeps ``BURST_MAX`` (16) whole at either width, and eqy
   proves the mutated ``pmd_cal_fetch`` equal to the original at the default build. ``make
   mutants`` runs the proof again instead of the test.
-* M15 and M31 survived mutants.ram_wrappers, because the wrong choice of macro still stores data
-  correctly. They change only the area. The new test mutants.ram_tiling
+* M15 and M31 survived unit.ram_wrappers.macros, because the wrong choice of macro still
+  stores data correctly. They change only the area. The new test mutants.ram_tiling
   (``dv/unit/ram_tiling/tb_ram_tiling.sv``) checks, with macros mapped, that each memory uses
   the macro kind of least footprint, computed in the testbench from the macro sizes.
 * M16 survived top.malformed_views and also loader.second_full_load_under_traffic. An epoch

@@ -8,9 +8,6 @@ MUTANTS_HELD :=
 MUTANT_IDS := $(shell sed -n '2,$$p' dv/mutants.tsv | cut -f1)
 MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT)
 
-# RAM wrappers with macros mapped, the unit test of the RAM wrapper rows
-$(eval $(call sv_unit,mutants.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))
-
 # tests added for rows that survived their first test
 $(eval $(call sv_unit,mutants.ram_tiling,tb_ram_tiling,dv/unit/ram_tiling/files.f,1,+define+PMD_MACROS))
 $(eval $(call top_test,mutants.third_load,default,test_mutants_extra,test_third_load_under_traffic,))

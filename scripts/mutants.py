@@ -30,8 +30,8 @@ UNIT_TESTS = {
     "pmd_log_unit": "unit.log_unit",
     "pmd_log_norm": "unit.log_norm",
     "pmd_badpix": "unit.log_norm",
-    "pmd_ram_1p": "mutants.ram_wrappers",
-    "pmd_ram_1r1w": "mutants.ram_wrappers",
+    "pmd_ram_1p": "unit.ram_wrappers.macros",
+    "pmd_ram_1r1w": "unit.ram_wrappers.macros",
     "pmd_rotator": "unit.coef_store",
     "pmd_coef_store": "unit.coef_store",
     "pmd_distrib": "unit.horner_lane",
@@ -530,7 +530,7 @@ def apply_fault(repo, row):
 
 
 # Self-checking SystemVerilog testbenches, judged by exit status; every other test is cocotb.
-SV_TESTS = {"mutants.ram_wrappers", "mutants.ram_tiling"}
+SV_TESTS = {"unit.ram_wrappers", "unit.ram_wrappers.macros", "mutants.ram_tiling"}
 
 
 def judge(test, run_folder, log_text):
