@@ -237,10 +237,20 @@ def cover_results(points, expected):
         for escape, character in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
             name = name.replace(escape, character)
         counts[name] += point["count"]
+    # a * in a listed name stands for any loop index, so one line covers every lane of a build
     results = []
+    listed = set()
     for name, description in expected:
-        results.append((name, description, counts.get(name)))
-    unlisted = sorted(set(counts) - {name for name, _ in expected})
+        pattern = re.compile(re.escape(name).replace(r"\*", r"\d+"))
+        found = sorted((point for point in counts if pattern.fullmatch(point)),
+                       key=lambda point: [int(part) if part.isdigit() else part
+                                          for part in re.split(r"(\d+)", point)])
+        if not found:
+            results.append((name, description, None))
+        for point in found:
+            results.append((point, description, counts[point]))
+            listed.add(point)
+    unlisted = sorted(set(counts) - listed)
     return results, unlisted
 
 
