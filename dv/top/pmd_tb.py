@@ -82,14 +82,21 @@ class TestbenchError(AssertionError):
 
 
 class Testbench:
-    def __init__(self, dut, seed=1, max_cycles=400_000):
+    def __init__(self, dut, seed=1, max_cycles=400_000, config=None, memory=None):
+        """config is the build under test (the default build at the port's BINS if None);
+        memory makes the AXI memory from (dut, size), an AxiRamRead if None."""
         self.dut = dut
         self.seed = seed
         self.random = random.Random(seed)
         self.log = dut._log
 
         bins = len(dut.s_axis_tdata) // 16
-        self.config = Config(BINS=bins)
+        self.config = Config(BINS=bins) if config is None else config
+        if self.config.BINS != bins:
+            raise TestbenchError(f"s_axis_tdata carries {bins} bins, the build has {self.config.BINS}")
+        if len(dut.m_axis_tdata) != self.config.out_width:
+            raise TestbenchError(f"m_axis_tdata is {len(dut.m_axis_tdata)} bits wide, "
+                                 f"the build gives {self.config.out_width}")
         self.build = self.config
         self.two_beat_header = bins < 4
 
@@ -102,12 +109,16 @@ class Testbench:
 
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk_i)
         self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
-        self.ram = AxiRamRead(AxiReadBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
-                              reset_active_level=False, size=RAM_SIZE)
+        if memory is None:
+            self.ram = AxiRamRead(AxiReadBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
+                                  reset_active_level=False, size=RAM_SIZE)
+        else:
+            self.ram = memory(dut, RAM_SIZE)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk_i, timeout_max=-1)
         self.apb.return_int = True
         for component in (self.source, self.sink, self.ram, self.apb):
-            component.log.setLevel(logging.WARNING)
+            if hasattr(component, "log"):
+                component.log.setLevel(logging.WARNING)
         self.ram_next = 0x1000
 
         self.model = Model(self.config, self._memory_read, resp_error=self._resp_error)
@@ -563,6 +574,9 @@ class Testbench:
 
     def set_read_latency(self, probability, burst=8):
         """Random ARREADY and RVALID gaps of the memory; 0 gives back-to-back bursts."""
+        if not hasattr(self.ram, "ar_channel"):
+            self.ram.set_read_latency(probability, burst)
+            return
         for channel in (self.ram.ar_channel, self.ram.r_channel):
             if probability <= 0:
                 channel.clear_pause_generator()

@@ -17,3 +17,20 @@ $(eval $(call top_test,bins2.build_degree2,bins2,test_builds,test_build_degree2,
 $(eval $(call top_test,bins6.build_views,bins6,test_builds,test_build_views,))
 $(eval $(call top_test,bins6.build_degree2,bins6,test_builds,test_build_degree2,))
 $(eval $(call top_test,throughput,default,test_throughput,test_throughput,))
+
+# Swept builds: LANES 4 at BINS 3, LANES 16 at BINS 5 and degree 4
+$(eval $(call top_test,lanes4.views,lanes4,test_sweep,test_lanes4_views,))
+$(eval $(call top_test,lanes4.degree2,lanes4,test_sweep,test_lanes4_degree2,))
+$(eval $(call top_test,lanes16.views,lanes16,test_sweep,test_lanes16_views,))
+$(eval $(call top_test,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
+
+# Commit protocol cases of the protocol model, each on the default build but one
+PROTOCOL_TESTS := reload_air_only first_list_incomplete start_while_pending start_before_drain \
+  commit_timeout_pad coef_live_group quiesce_write_after_drain quiesce_header_held \
+  quiesce_pads_short_view quiesce_reload_all_groups
+$(foreach test,$(PROTOCOL_TESTS),$(eval $(call top_test,protocol.$(test),default,test_protocol,test_$(test),)))
+$(eval $(call top_test,bins2.commit_between_header_beats,bins2,test_protocol,test_commit_between_header_beats,))
+
+# AXI read responses: four bursts in service, error responses, reset with bursts outstanding
+AXI_TESTS := four_bursts_outstanding axi_error_mid_table reset_bursts_outstanding
+$(foreach test,$(AXI_TESTS),$(eval $(call top_test,axi.$(test),default,test_axi,test_$(test),)))
