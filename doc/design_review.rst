@@ -7,7 +7,8 @@ they could show. A second reading of the plan added R11 to R15, and the
 protocol model added R16. Every fault below was fixed in the plan before the
 RTL was written, and the fix is part of the interface specification.
 
-A test marked planned does not exist yet. The model run is ``model/run.sh``.
+Tests are named by their ``make test`` run, and a case is reported as the run name
+followed by the test function. The model run is ``model/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -27,61 +28,63 @@ A test marked planned does not exist yet. The model run is ``model/run.sh``.
      - data corruption
      - The new record is derived from the active one. The first commit after
        reset must load every table.
-     - test_reload_air_only, test_first_list_incomplete (planned); model
-       faults own_record and no_first_commit_rule
+     - protocol.reload_air_only, protocol.first_list_incomplete,
+       loader.empty_list; model faults own_record and no_first_commit_rule
    * - R2
      - A view delivers 1,000 of 4,096 pixels and the link goes idle. The view
        never closes and a pending commit waits for ever.
      - hang
      - An idle timeout closes the view, pads it and marks TRUNCATED.
-     - test_view_timeout (planned)
+     - top.idle_close_short_view, top.malformed_views
    * - R3
      - A view is truncated right after bad pixel 99, and pad pixel 100 becomes
        its right candidate.
      - data corruption
      - A PADDED pixel is never a replacement candidate.
-     - test_badpix_truncated_view (planned)
+     - top.bad_pixel_ends_truncated_view
    * - R4
      - At BINS 2, header 7 is followed at once by header 8, which is taken as
        view 7's flux.
      - data corruption
      - A TUSER beat in place of the flux beat ends the pending header, whose
        view is padded in full with FLUX_FAULT.
-     - test_two_beat_header_abort on a BINS 2 build (planned)
+     - bins2.two_beat_headers
    * - R5
      - At BINS 4 and RATE_SHIFT 12 with every bin at 65,535, the segment
        clamps to 31 but dx keeps the raw remainder, so the gain wraps.
      - data corruption
      - dx is forced to 2^RATE_SHIFT - 1 when the segment clamps.
-     - test_rate_clamp at BINS 4 and 6 (planned), rate corrector unit test
+     - top.full_scale_counts, bins6.full_scale_counts, unit.rate_corr
    * - R6
      - A lane frees while its last slots are still in the pipeline, and the
        next pixel overwrites its only operand set.
      - data corruption, hang
      - Two operand sets per lane, selected by a parity bit carried by each
        slot.
-     - test_lane_back_to_back at degrees 1 and 3 (planned), lane assertion
+     - top.first_load_back_to_back, top.accuracy_degree1,
+       top.accuracy_degree3, throughput, unit.horner_lane
    * - R7
      - A map table arrives eight entries a beat with RREADY high into a RAM
        written one entry a cycle, and seven of eight entries are lost while
        the CRC matches. Air entries straddle beats at BINS 2, 3, 5 and 6.
      - data corruption
      - Beat-aligned images, and table memories that take one beat a cycle.
-     - test_table_burst_back_to_back on BINS 3 and 6 builds (planned)
+     - loader.table_bursts_readback, lanes4.table_bursts (BINS 3),
+       bins6.table_bursts_readback
    * - R8
      - One descriptor loads groups 10 and 11 at degree 3. A beat holds slot
        104 of group 10 and slot 0 of group 11, both for bank 0.
      - data corruption
      - Each group image is padded to ROUNDS(d) * LANES slots, and the length
        is checked.
-     - test_coef_multi_group (planned)
+     - loader.multigroup_degree3
    * - R9
      - The root slot needs x = 1.0, which unsigned Q0.16 cannot hold, and a
        signed 16-bit multiplier port reads u >= 0.5 as negative.
      - accuracy target missed
      - Signed 24 x 17 multiply with x zero-extended, and a root slot that
        bypasses the multiply.
-     - test_material_accuracy with inputs above 8.0 and at 0xFFFF (planned)
+     - top.accuracy_degree1, top.accuracy_degree3
    * - R10
      - List B finishes while view N is open, so its commit is pending. START
        for list C captures at once and overwrites B's tables before B
@@ -89,22 +92,23 @@ A test marked planned does not exist yet. The model run is ``model/run.sh``.
      - data corruption
      - START is held until no commit is pending and the previous epoch has
        drained.
-     - test_start_while_pending, test_start_before_drain (planned); model
-       faults start_while_pending and start_before_drain
+     - protocol.start_while_pending, protocol.start_before_drain,
+       loader.start_while_commit_pending; model faults start_while_pending
+       and start_before_drain
    * - R11
      - Output backpressure stops the input for longer than the idle timeout.
        The view is closed and padded, and its real remaining pixels become
        orphans. Clearing ENABLE in mid-view does the same.
      - data loss
      - The timeout counts only cycles with s_axis_tvalid low.
-     - test_timeout_under_backpressure, test_enable_clear_mid_view (planned)
+     - top.stall_beyond_timeout (backpressure and ENABLE clear)
    * - R12
      - With a view flux 10 % above FLUX_REF, subtracting the flux norm
        doubles the drift instead of removing it (about 780 LSB in every
        bin).
      - accuracy target missed
      - The flux norm is added.
-     - test_flux_drift with counts generated from a varying flux (planned)
+     - top.flux_normalization
    * - R13
      - A header is accepted with no pixels after it and a commit is pending.
        The timeout closes the view, the commit lands at once and the next
@@ -114,7 +118,7 @@ A test marked planned does not exist yet. The model run is ``model/run.sh``.
      - data corruption
      - A view counts as active for commits from its header beat until its
        last pixel or pad is handed on.
-     - test_commit_timeout_pad, test_commit_between_header_beats (planned);
+     - protocol.commit_timeout_pad, bins2.commit_between_header_beats;
        model faults pads_not_active and flux_not_active
    * - R14
      - The active map references all 64 groups, which the banks hold exactly.
@@ -123,20 +127,22 @@ A test marked planned does not exist yet. The model run is ``model/run.sh``.
      - loss of function
      - Quiesced list: verify pass, header hold, drain, write pass and an
        immediate commit.
-     - test_quiesce_reload_all_groups (planned); model faults
-       write_pass_before_drain and header_during_hold
+     - protocol.quiesce_reload_all_groups, loader.quiesced_reload,
+       protocol.quiesce_write_after_drain, protocol.quiesce_header_held;
+       model faults write_pass_before_drain and header_during_hold
    * - R15
      - Reset is asserted with bursts outstanding. RREADY stays high in reset,
        and read beats from before the reset are later parsed as the next
        list's descriptors.
      - data corruption
      - RREADY is low in reset, and the read fabric is reset with the block.
-     - test_reset_during_load (planned)
+     - axi.reset_bursts_outstanding, top.reset_mid_load
    * - R16
      - A quiesced list holds headers while a short view is open and the next
        header waits on the link. TVALID stays high, so the idle timeout never
        runs, the view never ends and the write pass never starts.
      - hang
      - A waiting header pads a short view even while headers are held.
-     - test_quiesce_pads_short_view (planned); model fault
-       hold_blocks_padding
+     - protocol.quiesce_pads_short_view, a known issue because the
+       reference model does not pad a view for a header held by the hold;
+       model fault hold_blocks_padding

@@ -16,11 +16,14 @@ $(eval $(call top_test,bins2.two_beat_headers,bins2,test_builds,test_two_beat_he
 $(eval $(call top_test,bins2.build_degree2,bins2,test_builds,test_build_degree2,))
 $(eval $(call top_test,bins6.build_views,bins6,test_builds,test_build_views,))
 $(eval $(call top_test,bins6.build_degree2,bins6,test_builds,test_build_degree2,))
+$(eval $(call top_test,bins6.full_scale_counts,bins6,test_top,test_full_scale_counts,))
+$(eval $(call top_test,bins6.table_bursts_readback,bins6,test_loader,test_table_bursts_readback,))
 $(eval $(call top_test,throughput,default,test_throughput,test_throughput,))
 
 # Swept builds: LANES 4 at BINS 3, LANES 16 at BINS 5 and degree 4
 $(eval $(call top_test,lanes4.views,lanes4,test_sweep,test_lanes4_views,))
 $(eval $(call top_test,lanes4.degree2,lanes4,test_sweep,test_lanes4_degree2,))
+$(eval $(call top_test,lanes4.table_bursts,lanes4,test_sweep,test_lanes4_table_bursts,))
 $(eval $(call top_test,lanes16.views,lanes16,test_sweep,test_lanes16_views,))
 $(eval $(call top_test,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
 
