@@ -46,9 +46,8 @@ that already fails is never counted as a kill.
 Results
 -------
 
-``make mutants`` took 98 seconds on 8 cores with six runs at a time. An earlier run took
-350 seconds while other simulations loaded the machine. The table below gives each row as it
-stands.
+``make mutants`` took 98 seconds on 8 cores with six runs at a time, and up to 350 seconds
+while other simulations loaded the machine. The table below gives each row as it stands.
 
 .. list-table::
    :header-rows: 1
