@@ -4,7 +4,7 @@ Coverage
 We measure line and branch coverage of the RTL, and the test plan's cover points, with Verilator,
 because the simulator that runs ``make test`` does not report code coverage. ``make coverage``
 builds one Verilator model for each configuration that the top-level tests use (the default build
-and the BINS 2 and BINS 6 builds) with ``dv/top/pmd_cover.sv`` bound into ``pmd_top``. It then
+and the BINS 2, BINS 6, LANES 4 and LANES 16 builds) with ``dv/top/pmd_cover.sv`` bound into ``pmd_top``. It then
 runs every top-level test of ``dv/top/tests.mk`` on the model of its build, with the same cocotb
 testbench, test filter and seed as ``make test``, and merges the counts of all runs. The unit tests
 are not part of the figure.
@@ -32,7 +32,8 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` at the default build and the BINS 2 and BINS 6 builds.
+Measured by ``make coverage`` over 49 top-level test runs at the default build and the BINS 2,
+BINS 6, LANES 4 and LANES 16 builds.
 
 .. list-table::
    :header-rows: 1
@@ -44,25 +45,25 @@ Measured by ``make coverage`` at the default build and the BINS 2 and BINS 6 bui
      - branches hit
      - %
    * - rtl/pmd_badpix.sv
-     - 51/51
+     - 50/50
      - 100.0
      - 23/23
      - 100.0
    * - rtl/pmd_cal_fetch.sv
-     - 48/50
-     - 96.0
-     - 55/57
-     - 96.5
+     - 50/50
+     - 100.0
+     - 57/57
+     - 100.0
    * - rtl/pmd_cal_groups.sv
      - 32/32
      - 100.0
      - 19/19
      - 100.0
    * - rtl/pmd_cal_loader.sv
-     - 211/236
-     - 89.4
-     - 64/73
-     - 87.7
+     - 217/236
+     - 91.9
+     - 66/73
+     - 90.4
    * - rtl/pmd_cal_sink.sv
      - 59/59
      - 100.0
@@ -169,19 +170,19 @@ Measured by ``make coverage`` at the default build and the BINS 2 and BINS 6 bui
      - 26/27
      - 96.3
    * - total
-     - 1736/1787
-     - 97.1
-     - 770/791
-     - 97.3
+     - 1743/1786
+     - 97.6
+     - 774/791
+     - 97.9
 
-The run took 7 minutes on 8 cores with all three models rebuilt, on a machine that was shared
+The run took 8.5 minutes on 8 cores with all five models rebuilt, on a machine that was shared
 with other jobs.
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 101 of the 109.
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 302 of the 309, counting each lane and phase of every build.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +208,13 @@ their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 101 of the 109.
      - 6
    * - loader errors
      - 11
-     - 3
-   * - lane starts, and each lane's fetch at each phase
-     - 72
-     - 72
+     - 4
+   * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
+     - 272
+     - 272
 
-The loader errors that no top-level test reaches are AXI, CRC, TYPE, ALIGN, GROUP, INVALID,
-MAP_ENTRY and LOST. The two-beat header abort can only occur below BINS 4, so it is hit by the
+The loader errors that no top-level test reaches are CRC, TYPE, ALIGN, GROUP, INVALID, MAP_ENTRY
+and LOST. The two-beat header abort can only occur below BINS 4, so it is hit by the
 BINS 2 runs.
 
 Exclusions
@@ -233,10 +234,9 @@ Missed lines
 
 These lines were missed by ``make coverage`` and need tests rather than exclusions:
 
-* loader: the TYPE, ALIGN (descriptor and list base), CRC, INVALID and MAP_ENTRY checks, AXI read
-  errors in the descriptor and data states, the drain state, the page step when the descriptor
-  slot wraps, a quiesced list of no descriptors at the hold grant, and the LOST result,
-* fetch: the stop that the loader's drain state gives after a read error,
+* loader: the TYPE, ALIGN (descriptor and list base), CRC, INVALID and MAP_ENTRY checks, an AXI
+  read error on a descriptor, the page step when the descriptor slot wraps, a quiesced list of no
+  descriptors at the hold grant, and the LOST result,
 * view sequencer: a lost calibration set, which clears the calibrated state,
 * Horner lane: saturation of the pre-add and the accumulator, and the RANGE flag raised from the
   lane's own overflow,
@@ -247,11 +247,9 @@ These lines were missed by ``make coverage`` and need tests rather than exclusio
 Differences from the simulator
 ------------------------------
 
-The same tests do not all give the same result on Verilator:
-
-* ``top.random_start`` fails on Verilator. A flop behind the reset synchronizer that starts low
-  sees no falling reset edge, so the flops it resets keep their random values until the first
-  clock edge, and the testbench sees ``s_axis_tready`` or ``m_axis_tvalid`` high in the first
-  cycle. The result depends on the seed of the random start state.
-* ``top.registers``, ``top.reset_mid_view`` and ``top.reset_mid_load`` are known issues on the
-  simulator but pass on Verilator.
+``top.random_start`` fails on Verilator and is the one run that differs from the simulator. When
+the reset synchronizer's output flop starts low, the flops behind it see no falling reset edge and
+keep their random values until the first clock edge, so the testbench sees ``s_axis_tready`` or
+``m_axis_tvalid`` high in the first cycle. The outcome depends on the seed of the random start
+state (seeds 1, 2 and 4 fail, seed 3 passes), and the coverage run uses seed 7 as the simulator
+run does.
