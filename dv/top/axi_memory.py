@@ -47,6 +47,7 @@ class AxiMemory:
         self.completed = 0
         self.beats = 0
         self.error_beats_sent = 0
+        self.error_outstanding = []  # bursts in service when each error beat was taken
         self.most_outstanding = 0
         self.accept_log = []  # (cycle, address, ARLEN) of every accepted burst
         self.cycle = 0
@@ -123,6 +124,7 @@ class AxiMemory:
                 self.beats += 1
                 if int(bus["rresp"].value) != OKAY:
                     self.error_beats_sent += 1
+                    self.error_outstanding.append(len(self.bursts))
                 head.beat += 1
                 if head.beat > head.length:
                     self.bursts.popleft()

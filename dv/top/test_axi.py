@@ -48,7 +48,7 @@ async def test_four_bursts_outstanding(dut):
 
 @cocotb.test()
 async def test_axi_error_mid_table(dut):
-    """SLVERR in the middle of AIR and DECERR in COEF with bursts outstanding abort the reload."""
+    """SLVERR in the middle of AIR and DECERR in the middle of MAP, with bursts outstanding, abort."""
     tb = await started(dut, 82)
     first = cal.make(tb.config, 82, groups=2)
     await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
@@ -59,7 +59,7 @@ async def test_axi_error_mid_table(dut):
 
     second = other_calibration(tb, first, 83)
     commits = tb.commits_seen
-    for index, response in ((1, SLVERR), (4, DECERR)):
+    for index, response in ((1, SLVERR), (3, DECERR)):
         descriptors = cal.table_list(second)
         base = tb.place_list(descriptors)
         target = descriptors[index]
@@ -71,6 +71,9 @@ async def test_axi_error_mid_table(dut):
         assert (status >> 8) & 0xF == ERR_AXI and (status >> 16) & 0xFF == index, \
             f"LOAD_STATUS 0x{status:08x} after an error response in descriptor {index}"
         assert tb.ram.error_beats_sent > sent, "the error beat was never sent"
+        in_service = tb.ram.error_outstanding[sent]
+        tb.log.info("error response in descriptor %d with %d bursts in service", index, in_service)
+        assert in_service >= 2, f"only {in_service} burst in service at the error beat"
         await tb.check_registers([IRQ_STATUS, STATUS])
         await tb.cycles(500)
         assert tb.ram.outstanding == 0, "bursts still in service after the abort"

@@ -1,4 +1,7 @@
 # One line a top-level test: run name, build, python module, test function, simulator options.
+# The LANES 16 runs are the longest, so they come first for make -j.
+$(eval $(call top_test,lanes16.views,lanes16,test_sweep,test_lanes16_views,))
+$(eval $(call top_test,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
 TOP_DEFAULT_TESTS := registers first_load_back_to_back input_gaps output_backpressure \
   malformed_views idle_close_short_view bad_pixel_ends_truncated_view zero_count_bin \
   full_scale_counts bad_pixel_row_ends reset_mid_view reset_mid_load stall_beyond_timeout \
@@ -24,8 +27,6 @@ $(eval $(call top_test,throughput,default,test_throughput,test_throughput,))
 $(eval $(call top_test,lanes4.views,lanes4,test_sweep,test_lanes4_views,))
 $(eval $(call top_test,lanes4.degree2,lanes4,test_sweep,test_lanes4_degree2,))
 $(eval $(call top_test,lanes4.table_bursts,lanes4,test_sweep,test_lanes4_table_bursts,))
-$(eval $(call top_test,lanes16.views,lanes16,test_sweep,test_lanes16_views,))
-$(eval $(call top_test,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
 
 # Commit protocol cases of the protocol model, each on the default build but one
 PROTOCOL_TESTS := reload_air_only first_list_incomplete start_while_pending start_before_drain \
