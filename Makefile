@@ -110,6 +110,7 @@ $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotat
 # TOP-LEVEL TESTS
 include dv/top/tests.mk
 include dv/mutants.mk
+include dv/coverage.mk
 
 # MODEL TESTS
 # pytest cases of the reference model and the calibration generator
@@ -157,4 +158,4 @@ synth:
 	$(call synth_recipe,$(BUILD)/synth,-f rtl/pmd.f,$(SYNTH_CONSTRAINTS),)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth
+	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/coverage
