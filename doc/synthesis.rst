@@ -60,19 +60,19 @@ Whole block, flat build:
 =================================== =============== ========================
 Figure                              Value           Measured by
 =================================== =============== ========================
-Worst slack (layout estimate)       +0.2 ps         ``make synth``
-Latest path                         lane 1 multiply ``make synth``
+Worst slack (layout estimate)       +15 ps          ``make synth``
+Latest path                         lane 5 multiply ``make synth``
                                     (``s1_x_q`` to
                                     ``s2_value_q``)
-Cells                               88,024          ``make synth``
-Total area                          46,422 um2      ``make synth``
-Standard-cell area                  12,849 um2      ``make synth``
-Macro area                          33,573 um2      ``make synth``
-Flops                               23,818          ``make synth``
+Cells                               64,816          ``make synth``
+Total area                          42,986 um2      ``make synth``
+Standard-cell area                  9,138 um2       ``make synth``
+Macro area                          33,848 um2      ``make synth``
+Flops                               15,499          ``make synth``
 Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
 =================================== =============== ========================
 
-The sequential cells take 7,195 um2 of the standard-cell area. The latest path is the 24 x 17
+The sequential cells take 4,769 um2 of the standard-cell area. The latest path is the 24 x 17
 multiply of a Horner lane with the choice of the root value behind it. Its slack moves by some
 15 ps between builds of nearly the same text, because the synthesis tool draws the cells anew.
 
@@ -82,13 +82,14 @@ Macros (``make synth``):
 Memory                   Macro                    Count  Area (um2)
 ======================== ======================== ====== ==========
 air references, 2 copies ``fakeram_256x64``       32     22,015
+bad-pixel map, 2 copies  ``fakeregfile_128x64``   1      275
 group map, 2 copies      ``fakeram_256x64``       4      2,752
 coefficient banks        ``fakeregfile_128x64``   32     8,806
 ======================== ======================== ====== ==========
 
-The bad-pixel map (64 x 64 bits a copy) and the rate table (32 x 72 bits a copy) are at or under
-the 4,096-bit limit and are built from flops. Together they hold 12,800 of the flops, and the
-bad-pixel map with its read choice is the largest unit in standard cells.
+The two copies of the bad-pixel map (64 x 64 bits each) share one ``fakeregfile_128x64`` with
+the copy as the top address bit, because each copy alone is at the 4,096-bit limit and would be
+built from flops. The rate table (32 x 72 bits a copy) stays in flops and holds 4,608 of them.
 
 The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
 the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
@@ -99,7 +100,7 @@ Units
 
 Each unit built apart (``make synth-units``). The latest path is the one with the least slack of
 those that end at a data pin of the unit. Paths that start at a unit port begin in the unit before
-it. The whole design meets by 4 ps in this build.
+it. The whole design meets by 4 ps in this build, and the flat build by 15 ps.
 
 ================= ========== ========== ====== ================================================= =========
 Unit              Cells      Macros     Flops  Latest path                                       Slack
@@ -108,7 +109,7 @@ Unit              Cells      Macros     Flops  Latest path                      
 pmd_ingress       267        0          511    ``s_axis_tuser_i`` to ``index_q``                 +143
 pmd_rate_corr     2,506      0          5,332  ``operand_b_q`` to ``product_q`` (multiply)       +6
 pmd_log_norm      536        22,015     545    ``out_ready_i`` to log unit ``shift_fraction_q``  +52
-pmd_badpix        3,858      0          8,666  ``out_ready_i`` to bad-map read data              +177
+pmd_badpix        174        275        347    ``table_write_i`` to bad-map macro data           +17
 pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +128
 pmd_coef_store    312        11,558     322    ``table_write_i`` to group-map macro data         +19
 pmd_horner_array  2,858      0          3,576  lane ``depth_q`` to ``s1_operand_q``              +4
