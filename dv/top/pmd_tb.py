@@ -246,7 +246,7 @@ class Testbench:
                     self.header_cycles.append(cycle)
                 self.accepted_log.append((cycle, tuser, tdata))
             else:
-                events.append((cycle, "stall", None))
+                events.append((cycle, "stall", int(dut.s_axis_tuser.value)))
         else:
             events.append((cycle, "idle", None))
 
@@ -350,7 +350,7 @@ class Testbench:
             if kind == "in":
                 model.stream_beat(payload[0], payload[1])
             elif kind == "stall":
-                model.stream_stall()
+                model.stream_stall(payload)
             elif kind == "out":
                 model.check_output(payload[0], payload[1])
                 self.output_log.append(payload)

@@ -418,9 +418,18 @@ class Model:
                 record, self.pending = self.pending, None
                 self._commit(record)
 
-    def stream_stall(self):
-        """A cycle with s_axis_tvalid high and no handshake."""
+    def stream_stall(self, tuser=0):
+        """A cycle with s_axis_tvalid high and no handshake, tuser being s_axis_tuser."""
         self.idle = 0
+        if not (tuser and self.regs[REG_CTRL] & 1 and self.calibrated):
+            return
+        view = self.view
+        if view is None or not view.open:
+            return
+        # A presented header pads a short view and ends a two-beat header that waits for its
+        # flux, even while headers are held.
+        if view.flux_pending or view.accepted < view.ppv:
+            self._close_view()
 
     def stream_beat(self, tdata, tuser):
         """One accepted s_axis beat."""
