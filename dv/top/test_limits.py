@@ -119,6 +119,20 @@ def limit_rate_table():
     return table
 
 
+def gain_clamps(table, total, rate_shift):
+    """(t1 clamped, +1 or -1 when the gain clamps high or low, else 0) by the rule of the block."""
+    segment = total >> rate_shift
+    dx = total & ((1 << rate_shift) - 1)
+    if segment > 31:
+        segment, dx = 31, (1 << rate_shift) - 1
+    dxf = dx << (16 - rate_shift)
+    g0, g1, g2 = table[segment]
+    t1_full = g1 + arith.rnd(g2 * dxf, 16)
+    t1 = arith.sat(t1_full, 24)
+    gain_full = g0 + arith.rnd(t1 * dxf, 16)
+    return t1 != t1_full, (gain_full > COEF_MAX) - (gain_full < COEF_MIN)
+
+
 def spread_totals(rng, count, bins):
     """Pixels whose totals cover every segment and the clamp past the last one."""
     pixels = []
@@ -160,11 +174,17 @@ async def test_rate_limits(dut):
         await tb.drain()
     await tb.finish()
 
-    # the stimulus reaches the clamps it is written for
-    gains = [arith.rate_gain(calibration.rate, sum(p), 12) for p in spread_totals(
-        np.random.default_rng(123), 768, config.BINS)]
-    assert min(gains) == COEF_MIN and max(gains) == COEF_MAX
-    tb.log.info("%d pixel beats starved with STARVE_MIN 0", starved)
+    # the stimulus of the first three views reaches the clamps it is written for
+    first_views = spread_totals(np.random.default_rng(123), 768, config.BINS)
+    clamps = [gain_clamps(calibration.rate, sum(p), 12) for p in first_views]
+    negative = sum(1 for p in first_views
+                   if arith.rate_gain(calibration.rate, sum(p), 12) < 0 and max(p) > 0)
+    tb.log.info("%d pixels with t1 clamped, %d with the gain clamped high, %d low, %d with a "
+                "negative gain; %d pixel beats starved with STARVE_MIN 0",
+                sum(c[0] for c in clamps), sum(c[1] > 0 for c in clamps),
+                sum(c[1] < 0 for c in clamps), negative, starved)
+    assert any(c[0] for c in clamps) and any(c[1] > 0 for c in clamps) \
+        and any(c[1] < 0 for c in clamps) and negative > 0
     assert starved > 0
 
 
