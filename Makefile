@@ -109,6 +109,7 @@ $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotat
 
 # TOP-LEVEL TESTS
 include dv/top/tests.mk
+include dv/top/tests_errors.mk
 include dv/mutants.mk
 include dv/coverage.mk
 

@@ -81,6 +81,7 @@ coverage_saved_random_state := $(value sim_random_state)
 top_test = $(if $(strip $(5:+verilator+%=)),$(error coverage: no Verilator form of "$(5)" in $(1)))$(call coverage_run,$(1),$(2),$(3),\.$(4)$$$$,$(5))
 sim_random_state = +verilator+rand+reset+2 +verilator+seed+$(1)
 include dv/top/tests.mk
+include dv/top/tests_errors.mk
 top_test = $(coverage_saved_top_test)
 sim_random_state = $(coverage_saved_random_state)
 
