@@ -143,6 +143,4 @@ followed by the test function. The model run is ``model/run.sh``.
        runs, the view never ends and the write pass never starts.
      - hang
      - A waiting header pads a short view even while headers are held.
-     - protocol.quiesce_pads_short_view, a known issue because the
-       reference model does not pad a view for a header held by the hold;
-       model fault hold_blocks_padding
+     - protocol.quiesce_pads_short_view; model fault hold_blocks_padding
