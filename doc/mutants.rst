@@ -46,8 +46,8 @@ that already fails is never counted as a kill.
 Results
 -------
 
-``make mutants`` took 98 seconds on 8 cores with six runs at a time, and up to 350 seconds
-while other simulations loaded the machine. The table below gives each row as it stands.
+``make mutants`` took 111 seconds on 8 cores with six runs at a time, the two miter proofs
+included, and has taken up to 350 seconds while other simulations loaded the machine. The table below gives each row as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -64,8 +64,8 @@ while other simulations loaded the machine. The table below gives each row as it
      - 289
      - ``flux_fault_q <= 1'b0;``
      - ``flux_fault_q <= 1'b1;``
-     - unit.ingress
-     - waived
+     - miter
+     - equivalent
    * - M02
      - cal_loader
      - 580
@@ -204,8 +204,8 @@ while other simulations loaded the machine. The table below gives each row as it
      - 199
      - ``load_bin       = '0;``
      - ``load_bin       = '1;``
-     - unit.rate_corr
-     - survived (open)
+     - miter
+     - equivalent
    * - M22
      - cal_fetch
      - 63
@@ -273,8 +273,8 @@ while other simulations loaded the machine. The table below gives each row as it
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
 
-In all, 23 rows were killed by their first test and 3 by a test added for them, 1 was proved
-equivalent, 2 are waived and 1 survives. One row did not build and left the table:
+In all, 23 rows were killed by their first test and 3 by a test added for them, 3 were proved
+equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. One row did not build and left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -293,14 +293,59 @@ Survivors
 * M16 survived top.malformed_views and also loader.second_full_load_under_traffic. An epoch
   whose in-flight count never falls only blocks the load after next, so the new test
   mutants.third_load (``dv/top/test_mutants_extra.py``) runs two reloads under traffic.
-* M01 is waived. At BINS 4 and up the line is not built, and at BINS 2 and 3 the value is dead.
-  A two-beat header is always followed by a flux take or a flux abort, both of which rewrite
-  ``flux_fault_q``, and the view record cannot be pushed before that.
+* M01 survived unit.ingress. At BINS 4 and up the line is not built, and at BINS 2 and 3 the
+  value is dead. A two-beat header is always followed by a flux take or a flux abort, both of
+  which rewrite ``flux_fault_q``, and the view record cannot be pushed before that. The miter of
+  ``formal/mutants/m01/`` proves the mutated ``pmd_ingress`` equal to the original at BINS 2, 3
+  and 4. Its correspondence leaves ``flux_fault_q`` free only while ``flux_wait_q`` is set.
 * M30 is waived. ``degree_q`` is captured from the DEGREE register, which resets to 1 and
-  refuses 0 and values above MAX_DEGREE, so the default length is never read.
-* M21 survives and is not resolved. The bin index chosen in a T1, T2 or idle slot is not used,
-  because T1 and T2 replace the count operand and only bin products are written. We tried eqy with
-  the multiplier pipeline left unmatched, and the partitions were not equivalent. This is because
-  a stall can hold the pipeline registers indefinitely, so induction over a partition does not
-  close. The waiver limit is two, so ``make mutants`` fails on this row until a proof or a test
-  closes it.
+  refuses 0 and values above MAX_DEGREE, so the default length is never read. We did not attempt a proof. At the level
+  of ``pmd_cal_loader`` the mutant is not equivalent, because ``degree_i`` is a free input there
+  and a degree of 0 would read the default. The rule that keeps 0 out lies in the register block,
+  so a proof would need the whole top level.
+* M21 survived unit.rate_corr. The bin index chosen in a T1, T2 or idle slot is not used,
+  because T1 and T2 replace the count operand and only bin products are written. eqy with the
+  multiplier pipeline left unmatched did not prove it, because a stall can hold the pipeline
+  registers indefinitely, so induction over a partition does not close. The miter of
+  ``formal/mutants/m21/`` proves the mutated ``pmd_rate_corr`` equal to the original at the
+  default build (BINS 4). Its correspondence lets the bin index and the starved flag it picks
+  differ unless their stage holds a bin product.
+
+Miter proofs
+------------
+
+Where eqy cannot close a proof, the row is proved with a miter of our own, and that proof stands
+in for eqy. The runner builds a copy of ``rtl/`` with the fault applied to the row's file and
+the module renamed with the suffix ``_mutant``. The harness in ``formal/mutants/<id>/`` holds the
+original as ``gold`` and the copy as ``mutant``, drives both from the same free inputs and the
+same reset, and asserts every output equal.
+
+To make the proof inductive, the harness also asserts that each register of the two copies holds
+the same value, except for those that the fault can make differ where they are not read. For
+each of these it asserts equality under the condition that its value is used. The first cycle
+assumes the same correspondence, so the two copies may start from any pair of corresponding
+states. That covers every start state they share, with the reset left free.
+
+SymbiYosys proves each miter by k-induction with depth 1 (the ``smtbmc`` engine with Bitwuzla).
+This is an unbounded proof, not a bounded check. Each register pair is an assertion of its own,
+because a single conjunction kept the solver from using the equalities and the multiplier
+comparison did not finish in ten minutes.
+
+Each miter also runs against a control row, which is a fault in the same file that a test kills
+(M18 for M01 and M06 for M21). The control must not be proved, so that a harness that proves
+anything is caught. Both controls end with a failed induction step (status UNKNOWN), not with a
+trace from reset, so the control shows only that the harness does not prove a killed fault.
+
+The M21 miter covers the default build only. At BINS 2 the slot after T2 is idle and its count
+operand differs as well, so its correspondence would need a weaker condition. We have not run it
+at BINS 2 or BINS 6.
+
+Known issues
+------------
+
+A survivor that is neither proved nor waived fails ``make mutants``, unless
+``dv/known_issues.txt`` lists it as ``mutants.<id>`` with a reason. A listed survivor is
+reported with that reason and does not fail the run. No row is listed. A build error, a
+time-out, an undecided proof or a failed baseline fails the run whether or not it is listed. The
+run ends with one line giving the rows killed, proved, waived, listed as known issues and
+surviving.

@@ -6,7 +6,8 @@ MUTANTS_JOBS ?= 6
 MUTANTS_WALL_LIMIT ?= 600
 MUTANTS_HELD :=
 MUTANT_IDS := $(shell sed -n '2,$$p' dv/mutants.tsv | cut -f1)
-MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT)
+MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT) \
+  --known dv/known_issues.txt
 
 # tests added for rows that survived their first test
 $(eval $(call sv_unit,mutants.ram_tiling,tb_ram_tiling,dv/unit/ram_tiling/files.f,1,+define+PMD_MACROS))

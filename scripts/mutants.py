@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import hashlib
 import pathlib
 import re
@@ -14,6 +15,7 @@ import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+MITERS = ROOT / "formal" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "occurrence", "class", "operator", "test", "old", "new",
            "resolution"]
 PER_CLASS = 15
@@ -623,6 +625,33 @@ def resolution_kind(row):
     return row["resolution"].split(":", 1)[0]
 
 
+# Rows settled by a proof rather than by their test.
+PROOFS = ("eqy", "miter")
+
+
+def read_known(path):
+    """Known issues as {pattern: reason}, one line each, the same list as make test reads."""
+    known = {}
+    if not path.exists():
+        raise SystemExit(f"{path}: known-issue list is missing")
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            raise SystemExit(f"{path}:{number}: a known issue needs a reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+def known_reason(known, identifier):
+    for pattern, reason in known.items():
+        if fnmatch.fnmatchcase(identifier, pattern):
+            return reason
+    return None
+
+
 def command_run(arguments):
     rows = read_table()
     build = pathlib.Path(arguments.build).resolve()
@@ -638,7 +667,7 @@ def command_run(arguments):
     started = time.monotonic()
 
     # every test once on the unchanged copy, so that a failing test is never taken for a kill
-    tests = sorted({row["test"] for row in selected if resolution_kind(row) != "eqy"})
+    tests = sorted({row["test"] for row in selected if resolution_kind(row) not in PROOFS})
     baseline = {}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
@@ -650,6 +679,8 @@ def command_run(arguments):
             kind = resolution_kind(row)
             if kind == "eqy":
                 futures[pool.submit(run_proof, build, row)] = ("row", row["id"])
+            elif kind == "miter":
+                futures[pool.submit(run_miter, build, row, rows, arguments.wall_limit)] = ("row", row["id"])
             else:
                 futures[pool.submit(run_row, build, row, arguments.wall_limit)] = ("row", row["id"])
         for future in concurrent.futures.as_completed(futures):
@@ -666,6 +697,7 @@ def command_run(arguments):
                 print(f"  MUT   {key:28} {value[0]:9} {value[2]:6.1f}s  {value[1]}", flush=True)
 
     # judge
+    known = read_known(pathlib.Path(arguments.known)) if arguments.known else {}
     bad = []
     counts = {}
     lines = []
@@ -679,9 +711,13 @@ def command_run(arguments):
         base = baseline.get(row["test"])
         if verdict == "killed" and base is not None and base[0] != "passed":
             verdict = "unjudged"
+        reason = known_reason(known, f"mutants.{row['id']}")
+        if verdict == "survived" and reason is not None:
+            # a listed survivor is reported, and fails no run
+            verdict, detail = "known issue", reason
         counts[verdict] = counts.get(verdict, 0) + 1
         lines.append(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}")
-        if verdict not in ("killed", "equivalent", "waived"):
+        if verdict not in ("killed", "equivalent", "waived", "known issue"):
             bad.append(f"{row['id']} {verdict}: {detail}")
 
     waivers = [row["id"] for row in rows if resolution_kind(row) == "waived"]
@@ -692,7 +728,10 @@ def command_run(arguments):
     report.write_text("id\tunit\ttest\toutcome\tdetail\n" + "\n".join(lines) + "\n")
     for message in bad:
         print(f"FAILED {message}")
-    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    named = [("killed", "killed"), ("equivalent", "proved"), ("waived", "waived"),
+             ("known issue", "known issues"), ("survived", "survived")]
+    summary = ", ".join(f"{counts.pop(key, 0)} {name}" for key, name in named)
+    summary += "".join(f", {count} {name}" for name, count in sorted(counts.items()))
     elapsed = time.monotonic() - started
     print(f"mutants: {len(selected)} rows, {summary} in {elapsed:.0f} s")
     return 1 if bad or not selected else 0
@@ -748,6 +787,81 @@ def run_proof(build, row):
     return "error", f"eqy did not prove equivalence (exit status {result.returncode})", elapsed
 
 
+# MITER PROOFS
+# A row whose eqy run cannot close is proved with a miter of its own under formal/mutants/<id>/:
+# a harness that holds the original unit as gold and the mutated copy, renamed with the suffix
+# _mutant, and one SymbiYosys file named after the row. Its control row, a fault in the same file
+# that a test kills, must not be proved by the same miter, so that a harness that proves anything
+# is caught.
+MITER_CONTROLS = {"M01": "M18", "M21": "M06"}
+
+
+def prepare_miter(folder, row, fault, harness):
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(harness, folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    mutated = folder / "mutant"
+    (mutated / "rtl").mkdir(parents=True)
+    shutil.copy2(ROOT / row["file"], mutated / row["file"])
+    if not apply_fault(mutated, fault):
+        return None
+    top = pathlib.Path(row["file"]).stem
+    text, renamed = re.subn(rf"^module {top}\b", f"module {top}_mutant", (mutated / row["file"]).read_text(),
+                            count=1, flags=re.MULTILINE)
+    if renamed != 1:
+        return None
+    copy = folder / "rtl" / f"{top}_mutant.sv"
+    copy.write_text(text)
+    return copy
+
+
+def run_sby(folder, script, wall_limit):
+    command = ["timeout", "--kill-after=30", str(wall_limit), "sby", "-f", script.name]
+    result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+    (folder / "sby.log").write_text(result.stdout + result.stderr)
+    # one DONE line a task, and the file proves only if every task passes
+    statuses = re.findall(r"DONE \((\w+), rc=\d+\)", result.stdout)
+    if result.returncode in (124, 137):
+        return "timeout"
+    if not statuses:
+        return f"no result (exit status {result.returncode})"
+    if all(status == "PASS" for status in statuses) and result.returncode == 0:
+        return "PASS"
+    failed = sorted(set(statuses) - {"PASS"})
+    return failed[0] if len(failed) == 1 else " ".join(failed)
+
+
+def run_miter(build, row, rows, wall_limit):
+    """Prove the mutated unit equal to the original with the row's miter, by induction."""
+    name = row["id"].lower()
+    harness = MITERS / name
+    script = harness / f"{name}.sby"
+    if not script.exists():
+        return "error", f"{script.relative_to(ROOT)} is missing", 0.0
+    control_id = MITER_CONTROLS.get(row["id"])
+    control = next((other for other in rows if other["id"] == control_id), None)
+    if control is None or control["file"] != row["file"]:
+        return "error", f"no control row in {row['file']} for the miter", 0.0
+    started = time.monotonic()
+    folder = build / row["id"] / "miter"
+    if prepare_miter(folder, row, row, harness) is None:
+        return "line gone", "old text not found", 0.0
+    status = run_sby(folder, script, wall_limit)
+    control_folder = build / row["id"] / f"control.{control_id}"
+    if prepare_miter(control_folder, row, control, harness) is None:
+        return "error", f"control {control_id}: old text not found", 0.0
+    control_status = run_sby(control_folder, script, wall_limit)
+    elapsed = time.monotonic() - started
+    if control_status == "PASS" or not set(control_status.split()) <= {"FAIL", "UNKNOWN"}:
+        return "error", f"control {control_id} gave {control_status}, not a failed proof", elapsed
+    if status == "PASS":
+        return "equivalent", f"miter proved by induction, control {control_id} {control_status}", elapsed
+    if status == "timeout":
+        return "timeout", "miter proof hit the wall-clock limit", elapsed
+    return "error", f"miter proof gave {status}", elapsed
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -764,6 +878,7 @@ def main():
     run.add_argument("--wall-limit", type=int, default=900)
     run.add_argument("--hold", nargs="*", help="rows kept out of the run")
     run.add_argument("--no-baseline", action="store_true")
+    run.add_argument("--known", help="known-issue list; a survivor listed as mutants.ID fails no run")
     run.set_defaults(function=command_run)
     arguments = parser.parse_args()
     return arguments.function(arguments) or 0
