@@ -299,17 +299,17 @@ Survivors
   ``formal/mutants/m01/`` proves the mutated ``pmd_ingress`` equal to the original at BINS 2, 3
   and 4. Its correspondence leaves ``flux_fault_q`` free only while ``flux_wait_q`` is set.
 * M30 is waived. ``degree_q`` is captured from the DEGREE register, which resets to 1 and
-  refuses 0 and values above MAX_DEGREE, so the default length is never read. We did not attempt a proof. At the level
-  of ``pmd_cal_loader`` the mutant is not equivalent, because ``degree_i`` is a free input there
-  and a degree of 0 would read the default. The rule that keeps 0 out lies in the register block,
-  so a proof would need the whole top level.
+  refuses 0 and values above MAX_DEGREE, so the default length is never read. We did not
+  attempt a proof. At the level of ``pmd_cal_loader`` the mutant is not equivalent, because
+  ``degree_i`` is a free input there and a degree of 0 would read the default. The rule that
+  keeps 0 out lies in the register block, so a proof would need the whole top level.
 * M21 survived unit.rate_corr. The bin index chosen in a T1, T2 or idle slot is not used,
   because T1 and T2 replace the count operand and only bin products are written. eqy with the
   multiplier pipeline left unmatched did not prove it, because a stall can hold the pipeline
   registers indefinitely, so induction over a partition does not close. The miter of
-  ``formal/mutants/m21/`` proves the mutated ``pmd_rate_corr`` equal to the original at the
-  default build (BINS 4). Its correspondence lets the bin index and the starved flag it picks
-  differ unless their stage holds a bin product.
+  ``formal/mutants/m21/`` proves the mutated ``pmd_rate_corr`` equal to the original at BINS 4
+  (the default build) and BINS 6. Its correspondence lets the bin index and the starved flag it
+  picks differ unless their stage holds a bin product.
 
 Miter proofs
 ------------
@@ -336,9 +336,10 @@ Each miter also runs against a control row, which is a fault in the same file th
 anything is caught. Both controls end with a failed induction step (status UNKNOWN), not with a
 trace from reset, so the control shows only that the harness does not prove a killed fault.
 
-The M21 miter covers the default build only. At BINS 2 the slot after T2 is idle and its count
-operand differs as well, so its correspondence would need a weaker condition. We have not run it
-at BINS 2 or BINS 6.
+The M21 miter does not cover BINS 2. There the slot after T2 is idle, so its count operand
+differs as well, and the induction step fails with the correspondence as written. A proof at
+BINS 2 would need that operand and the product to be free in idle slots, together with
+invariants that tie the gain stages to the schedule.
 
 Known issues
 ------------

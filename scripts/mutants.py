@@ -817,19 +817,14 @@ def prepare_miter(folder, row, fault, harness):
 
 
 def run_sby(folder, script, wall_limit):
+    """Status of every task of the file, one DONE line each."""
     command = ["timeout", "--kill-after=30", str(wall_limit), "sby", "-f", script.name]
     result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
     (folder / "sby.log").write_text(result.stdout + result.stderr)
-    # one DONE line a task, and the file proves only if every task passes
-    statuses = re.findall(r"DONE \((\w+), rc=\d+\)", result.stdout)
     if result.returncode in (124, 137):
-        return "timeout"
-    if not statuses:
-        return f"no result (exit status {result.returncode})"
-    if all(status == "PASS" for status in statuses) and result.returncode == 0:
-        return "PASS"
-    failed = sorted(set(statuses) - {"PASS"})
-    return failed[0] if len(failed) == 1 else " ".join(failed)
+        return ["timeout"]
+    statuses = re.findall(r"DONE \((\w+), rc=\d+\)", result.stdout)
+    return statuses or [f"no result (exit status {result.returncode})"]
 
 
 def run_miter(build, row, rows, wall_limit):
@@ -847,20 +842,21 @@ def run_miter(build, row, rows, wall_limit):
     folder = build / row["id"] / "miter"
     if prepare_miter(folder, row, row, harness) is None:
         return "line gone", "old text not found", 0.0
-    status = run_sby(folder, script, wall_limit)
+    statuses = run_sby(folder, script, wall_limit)
     control_folder = build / row["id"] / f"control.{control_id}"
     if prepare_miter(control_folder, row, control, harness) is None:
         return "error", f"control {control_id}: old text not found", 0.0
-    control_status = run_sby(control_folder, script, wall_limit)
+    control_statuses = run_sby(control_folder, script, wall_limit)
     elapsed = time.monotonic() - started
-    if control_status == "PASS" or not set(control_status.split()) <= {"FAIL", "UNKNOWN"}:
-        return "error", f"control {control_id} gave {control_status}, not a failed proof", elapsed
-    if status == "PASS":
-        return "equivalent", f"miter proved by induction, control {control_id} {control_status}", elapsed
-    if status == "timeout":
+    # the control must fail in every task, and the row must pass in every task
+    if not all(status in ("FAIL", "UNKNOWN") for status in control_statuses):
+        return "error", f"control {control_id} gave {' '.join(control_statuses)}", elapsed
+    control_text = f"control {control_id} {' '.join(sorted(set(control_statuses)))}"
+    if all(status == "PASS" for status in statuses):
+        return "equivalent", f"miter proved by induction in {len(statuses)} builds, {control_text}", elapsed
+    if "timeout" in statuses:
         return "timeout", "miter proof hit the wall-clock limit", elapsed
-    return "error", f"miter proof gave {status}", elapsed
-
+    return "error", f"miter proof gave {' '.join(statuses)}", elapsed
 
 def main():
     parser = argparse.ArgumentParser()

@@ -1,3 +1,7 @@
+[tasks]
+bins4
+bins6
+
 [options]
 mode prove
 depth 1
@@ -6,7 +10,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS pmd_pkg.sv pmd_rate_corr.sv pmd_rate_corr_mutant.sv pmd_rate_corr_miter.sv --top pmd_rate_corr_miter
+bins4: read_slang -D SYNTHESIS -D PMD_BINS=4 pmd_pkg.sv pmd_rate_corr.sv pmd_rate_corr_mutant.sv pmd_rate_corr_miter.sv --top pmd_rate_corr_miter
+bins6: read_slang -D SYNTHESIS -D PMD_BINS=6 pmd_pkg.sv pmd_rate_corr.sv pmd_rate_corr_mutant.sv pmd_rate_corr_miter.sv --top pmd_rate_corr_miter
 prep -top pmd_rate_corr_miter
 
 [files]
