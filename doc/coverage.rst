@@ -32,7 +32,7 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` over 49 top-level test runs at the default build and the BINS 2,
+Measured by ``make coverage`` over 65 top-level test runs at the default build and the BINS 2,
 BINS 6, LANES 4 and LANES 16 builds.
 
 .. list-table::
@@ -60,10 +60,10 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 19/19
      - 100.0
    * - rtl/pmd_cal_loader.sv
-     - 217/236
-     - 91.9
-     - 66/73
-     - 90.4
+     - 236/236
+     - 100.0
+     - 73/73
+     - 100.0
    * - rtl/pmd_cal_sink.sv
      - 59/59
      - 100.0
@@ -95,10 +95,10 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 5/5
      - 100.0
    * - rtl/pmd_horner_lane.sv
-     - 144/149
-     - 96.6
-     - 175/182
-     - 96.2
+     - 148/149
+     - 99.3
+     - 180/182
+     - 98.9
    * - rtl/pmd_ingress.sv
      - 138/138
      - 100.0
@@ -110,8 +110,8 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 31/31
      - 100.0
    * - rtl/pmd_log_table.sv
-     - 277/292
-     - 94.9
+     - 292/292
+     - 100.0
      - 0/0
      - 100.0
    * - rtl/pmd_log_unit.sv
@@ -140,10 +140,10 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 8/8
      - 100.0
    * - rtl/pmd_rate_corr.sv
-     - 148/151
-     - 98.0
-     - 68/69
-     - 98.6
+     - 151/151
+     - 100.0
+     - 69/69
+     - 100.0
    * - rtl/pmd_regs.sv
      - 160/160
      - 100.0
@@ -165,24 +165,24 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 18/18
      - 100.0
    * - rtl/pmd_view_seq.sv
-     - 56/57
-     - 98.2
-     - 26/27
-     - 96.3
+     - 57/57
+     - 100.0
+     - 27/27
+     - 100.0
    * - total
-     - 1743/1786
-     - 97.6
-     - 774/791
-     - 97.9
+     - 1785/1786
+     - 99.9
+     - 788/791
+     - 99.6
 
-The run took 8.5 minutes on 8 cores with all five models rebuilt, on a machine that was shared
+The run took 7 minutes on 8 cores with all five models rebuilt, on a machine that was shared
 with other jobs.
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 302 of the 309, counting each lane and phase of every build.
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 309, counting each lane and phase of every build.
 
 .. list-table::
    :header-rows: 1
@@ -208,13 +208,12 @@ their meaning in ``dv/cover_points.txt``. ``make coverage`` hit 302 of the 309, 
      - 6
    * - loader errors
      - 11
-     - 4
+     - 11
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
 
-The loader errors that no top-level test reaches are CRC, TYPE, ALIGN, GROUP, INVALID, MAP_ENTRY
-and LOST. The two-beat header abort can only occur below BINS 4, so it is hit by the
+The two-beat header abort can only occur below BINS 4, so it is hit by the
 BINS 2 runs.
 
 Exclusions
@@ -232,16 +231,12 @@ They remove 160 instrumented lines. The report fails if an excluded line is ever
 Missed lines
 ------------
 
-These lines were missed by ``make coverage`` and need tests rather than exclusions:
+The lines and branches still missed by ``make coverage`` are listed in ``uncovered.txt``:
 
-* loader: the TYPE, ALIGN (descriptor and list base), CRC, INVALID and MAP_ENTRY checks, an AXI
-  read error on a descriptor, the page step when the descriptor slot wraps, a quiesced list of no
-  descriptors at the hold grant, and the LOST result,
-* view sequencer: a lost calibration set, which clears the calibrated state,
-* Horner lane: saturation of the pre-add and the accumulator, and the RANGE flag raised from the
-  lane's own overflow,
-* rate corrector: negative gain saturation and a negative corrected count,
-* log table: exponents 15, 17 to 25 and 27 to 31, which need flux counts of those magnitudes,
+* Horner lane: saturation of the 32-bit accumulator (one line, two branches). One rounded product
+  is at most 2^23 in size and a stack entry has at most BINS children, so a stack entry stays
+  below 6 * 2^23 at every supported build. No input reaches this line, and we keep the saturation
+  because the specification requires it.
 * ingress: the idle counter at its ceiling, which takes 2^24 idle cycles.
 
 Differences from the simulator
