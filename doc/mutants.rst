@@ -46,7 +46,7 @@ that already fails is never counted as a kill.
 Results
 -------
 
-``make mutants`` took 111 seconds on 8 cores with six runs at a time, the two miter proofs
+``make mutants`` took 124 seconds on 8 cores with six runs at a time, the two miter proofs
 included, and has taken up to 350 seconds while other simulations loaded the machine. The table below gives each row as it stands.
 
 .. list-table::
