@@ -64,12 +64,6 @@ module pmd_rate_corr
     COEF_G2
   } coef_pick_e;
 
-  typedef struct packed {
-    logic [COEF_W-1:0] g0;
-    logic [COEF_W-1:0] g1;
-    logic [COEF_W-1:0] g2;
-  } segment_t;
-
   // SCHEDULE STATE
   logic       [     PHASE_W-1:0] phase_q;
   logic                          current_q;  // context whose M1 opens this period
@@ -129,59 +123,68 @@ module pmd_rate_corr
   logic [SHIFTED_W-1:0] shifted;
   logic [   FRAC_W-1:0] end_fraction;
   logic                 beyond_table;
+  logic [SEGMENT_W-1:0] segment_d;
 
   // one right shift of {total, 16'b0} gives the segment above and dx << (16 - shift) below
   assign shifted = {total_q, FRAC_W'(0)} >> shift_q;
   assign end_fraction = ~({FRAC_W{1'b1}} >> shift_q);
   assign beyond_table = (shifted[SHIFTED_W-1:FRAC_W] > TOTAL_W'(RATE_SEGMENTS - 1));
+  assign segment_d = beyond_table ? SEGMENT_W'(RATE_SEGMENTS - 1) : shifted[FRAC_W+:SEGMENT_W];
 
   always_ff @(posedge clk_i) begin
     if (phase_q == HANDSHAKE_PHASE + 1'b1 && !stall) begin
-      segment_q <= beyond_table ? SEGMENT_W'(RATE_SEGMENTS - 1) : shifted[FRAC_W+:SEGMENT_W];
+      segment_q <= segment_d;
       dxf_q     <= beyond_table ? end_fraction : shifted[FRAC_W-1:0];
     end
   end
 
-  // RATE TABLE COPIES
-  // Each copy is an array of its own, so that neither passes the synthesis memory limit.
-  logic                     table_hit;
-  logic     [SEGMENT_W-1:0] write_segment;
-  segment_t                 copy_read     [2];
+  // RATE TABLE
+  // Both copies share one RAM with the copy as the top address bit. An entry takes two words,
+  // {g1, g0} at the even address and g2 at the odd one, so that every write beat fills a word of
+  // its own. The loader writes only a copy that no pixel reads, so the ports never meet on one
+  // address.
+  localparam int unsigned RATE_WORD_W = 2 * COEF_W;
+  localparam int unsigned RATE_ADDR_W = 1 + SEGMENT_W + 1;
+  localparam int unsigned RATE_DEPTH = 1 << RATE_ADDR_W;
+
+  logic                   table_hit;
+  logic                   rate_read;
+  logic                   rate_read_high;
+  logic [RATE_ADDR_W-1:0] rate_read_addr;
+  logic [RATE_ADDR_W-1:0] rate_write_addr;
+  logic [RATE_WORD_W-1:0] rate_write_data;
+  logic [RATE_WORD_W-1:0] rate_read_data;
 
   assign table_hit = table_write_valid_i && (table_write_i.table_id == TABLE_RATE);
-  assign write_segment = table_write_i.addr[1+:SEGMENT_W];
+  assign rate_write_addr = {table_write_i.copy, table_write_i.addr[SEGMENT_W:0]};
+  assign rate_write_data = {table_write_i.data[32+:COEF_W], table_write_i.data[0+:COEF_W]};
 
-  for (genvar c = 0; c < 2; c++) begin : g_copy
-    segment_t [RATE_SEGMENTS-1:0] table_q;
+  // The g2 word is read as the segment loads, for M1 in the next cycle, and the {g1, g0} word
+  // in that cycle. It then stays on the RAM output until the next pixel's segment loads.
+  assign rate_read_high = (phase_q == HANDSHAKE_PHASE + 1'b1);
+  assign rate_read = (rate_read_high || phase_q == PHASE_LAST) && live_q[next_context] && !stall;
+  assign rate_read_addr = rate_read_high ? {copy_q, segment_d, 1'b1} : {copy_q, segment_q, 1'b0};
 
-    always_ff @(posedge clk_i) begin
-      if (table_hit && table_write_i.copy == 1'(c)) begin
-        if (!table_write_i.addr[0]) begin
-          table_q[write_segment].g0 <= table_write_i.data[0+:COEF_W];
-          table_q[write_segment].g1 <= table_write_i.data[32+:COEF_W];
-        end else begin
-          table_q[write_segment].g2 <= table_write_i.data[0+:COEF_W];
-        end
-      end
-    end
-
-    assign copy_read[c] = table_q[segment_q];
-  end
+  pmd_ram_1r1w #(
+      .DEPTH(RATE_DEPTH),
+      .WIDTH(RATE_WORD_W)
+  ) u_rate_ram (
+      .clk_i  (clk_i),
+      .re_i   (rate_read),
+      .raddr_i(rate_read_addr),
+      .rdata_o(rate_read_data),
+      .we_i   (table_hit),
+      .waddr_i(rate_write_addr),
+      .wdata_i(rate_write_data)
+  );
 
   // COEFFICIENT READ
+  // g2 and g0 both sit in the low half of their words.
   coef_pick_e              coef_pick;
-  segment_t                segment_read;
   logic       [COEF_W-1:0] coef_read;
 
-  assign segment_read = copy_read[copy_q];
-
-  always_comb begin
-    unique case (coef_pick)
-      COEF_G0: coef_read = segment_read.g0;
-      COEF_G1: coef_read = segment_read.g1;
-      default: coef_read = segment_read.g2;
-    endcase
-  end
+  assign coef_read = (coef_pick == COEF_G1) ? rate_read_data[COEF_W+:COEF_W] :
+      rate_read_data[0+:COEF_W];
 
   // OPERAND SELECT
   logic     [PHASE_W-1:0] slot;
@@ -461,6 +464,11 @@ module pmd_rate_corr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_hit |-> 32'(table_write_i.addr) < (RATE_SEGMENTS << 1))
   else $error("rate table write address out of range");
+
+  rate_write_misses_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rate_read && table_hit |-> rate_write_addr != rate_read_addr)
+  else $error("rate table write hit the entry being read");
 `endif
 
 endmodule

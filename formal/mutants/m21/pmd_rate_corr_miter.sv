@@ -25,6 +25,7 @@ module pmd_rate_corr_miter
   localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
   localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
   localparam logic [1:0] OP_BIN = 2'd3;
+  localparam int unsigned RATE_DEPTH = 4 * RATE_SEGMENTS;  // two copies of two words a segment
 
   // PAYLOADS
   typedef struct packed {
@@ -145,8 +146,7 @@ module pmd_rate_corr_miter
     `PMD_CORRESPOND(gold.copy_q == mutant.copy_q)
     `PMD_CORRESPOND(gold.segment_q == mutant.segment_q)
     `PMD_CORRESPOND(gold.dxf_q == mutant.dxf_q)
-    `PMD_CORRESPOND(gold.g_copy[0].table_q == mutant.g_copy[0].table_q)
-    `PMD_CORRESPOND(gold.g_copy[1].table_q == mutant.g_copy[1].table_q)
+    `PMD_CORRESPOND(gold.rate_read_data == mutant.rate_read_data)
     `PMD_CORRESPOND(gold.operand_a_q == mutant.operand_a_q)
     `PMD_CORRESPOND(gold.operand_b_q == mutant.operand_b_q)
     `PMD_CORRESPOND(gold.operand_kind_q == mutant.operand_kind_q)
@@ -166,6 +166,13 @@ module pmd_rate_corr_miter
     `PMD_CORRESPOND(gold.product_kind_q != OP_BIN || gold.product_bin_q == mutant.product_bin_q)
     `PMD_CORRESPOND(
         gold.product_kind_q != OP_BIN || gold.product_starved_q == mutant.product_starved_q)
+  end
+
+  // rate table RAM, both copies
+  for (genvar word = 0; word < RATE_DEPTH; word++) begin : g_rate_word
+    always_comb begin
+      `PMD_CORRESPOND(gold.u_rate_ram.g_array.mem[word] == mutant.u_rate_ram.g_array.mem[word])
+    end
   end
 
   `undef PMD_CORRESPOND
