@@ -60,21 +60,22 @@ Whole block, flat build:
 =================================== =============== ========================
 Figure                              Value           Measured by
 =================================== =============== ========================
-Worst slack (layout estimate)       +15 ps          ``make synth``
-Latest path                         lane 5 multiply ``make synth``
-                                    (``s1_x_q`` to
-                                    ``s2_value_q``)
-Cells                               64,816          ``make synth``
-Total area                          42,986 um2      ``make synth``
-Standard-cell area                  9,138 um2       ``make synth``
-Macro area                          33,848 um2      ``make synth``
-Flops                               15,499          ``make synth``
+Worst slack (layout estimate)       +4 ps           ``make synth``
+Latest path                         APB decode      ``make synth``
+                                    (``paddr`` to
+                                    ``pslverr``)
+Cells                               52,104          ``make synth``
+Total area                          41,202 um2      ``make synth``
+Standard-cell area                  7,078 um2       ``make synth``
+Macro area                          34,123 um2      ``make synth``
+Flops                               10,893          ``make synth``
 Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
 =================================== =============== ========================
 
-The sequential cells take 4,769 um2 of the standard-cell area. The latest path is the 24 x 17
-multiply of a Horner lane with the choice of the root value behind it. Its slack moves by some
-15 ps between builds of nearly the same text, because the synthesis tool draws the cells anew.
+The sequential cells take 3,426 um2 of the standard-cell area. The latest path runs from the APB
+address through the register decode to ``s_apb_pslverr``, inside the port budgets. The 24 x 17
+multiply of a Horner lane follows at +20 ps. These slacks move by some 15 ps between builds of
+nearly the same text, because the synthesis tool draws the cells anew.
 
 Macros (``make synth``):
 
@@ -83,13 +84,17 @@ Memory                   Macro                    Count  Area (um2)
 ======================== ======================== ====== ==========
 air references, 2 copies ``fakeram_256x64``       32     22,015
 bad-pixel map, 2 copies  ``fakeregfile_128x64``   1      275
+rate table, 2 copies     ``fakeregfile_128x64``   1      275
 group map, 2 copies      ``fakeram_256x64``       4      2,752
 coefficient banks        ``fakeregfile_128x64``   32     8,806
 ======================== ======================== ====== ==========
 
 The two copies of the bad-pixel map (64 x 64 bits each) share one ``fakeregfile_128x64`` with
 the copy as the top address bit, because each copy alone is at the 4,096-bit limit and would be
-built from flops. The rate table (32 x 72 bits a copy) stays in flops and holds 4,608 of them.
+built from flops. The rate table is built the same way. Each of its 32 segments takes two
+48-bit words, ``{g1, g0}`` and ``g2``, one for each beat of the table write bus, so the two
+copies make a 128 x 48 RAM that fits one ``fakeregfile_128x64``. A single 64 x 72 entry would
+have needed two ``fakeregfile_64x64`` and a 48-bit staging register for the first beat.
 
 The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
 the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
@@ -100,14 +105,15 @@ Units
 
 Each unit built apart (``make synth-units``). The latest path is the one with the least slack of
 those that end at a data pin of the unit. Paths that start at a unit port begin in the unit before
-it. The whole design meets by 4 ps in this build, and the flat build by 15 ps.
+it. The ``pmd_rate_corr`` row is from the build with the rate table in a RAM, and the other rows
+are from the build before it. The whole design meets by 4 ps in both, and the flat build by 4 ps.
 
 ================= ========== ========== ====== ================================================= =========
 Unit              Cells      Macros     Flops  Latest path                                       Slack
                   (um2)      (um2)                                                               (ps)
 ================= ========== ========== ====== ================================================= =========
 pmd_ingress       267        0          511    ``s_axis_tuser_i`` to ``index_q``                 +143
-pmd_rate_corr     2,506      0          5,332  ``operand_b_q`` to ``product_q`` (multiply)       +6
+pmd_rate_corr     453        275        726    ``operand_b_q`` to ``product_q`` (multiply)       +11
 pmd_log_norm      536        22,015     545    ``out_ready_i`` to log unit ``shift_fraction_q``  +52
 pmd_badpix        174        275        347    ``table_write_i`` to bad-map macro data           +17
 pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +128
