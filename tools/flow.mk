@@ -94,3 +94,93 @@ multipliers:
 	@yosys -q -l $(BUILD)/synth/multipliers.log -p '$(MULTIPLIER_SCRIPT)' > /dev/null \
 	  || { tail -n 20 $(BUILD)/synth/multipliers.log; echo "multiplier count failed"; exit 1; }
 	@echo "  MULT  $$(grep -o "^[0-9]*" $(BUILD)/synth/multipliers.txt) multipliers, limit $(MULTIPLIER_LIMIT)"
+
+# GATE-LEVEL SIMULATION
+# The netlist of make synth runs with the platform's cell models, their timing left out, and the
+# macro models of rtl/macros, in four states from X.
+GATE_DIR = $(BUILD)/gate
+GATE_NETLIST = $(BUILD)/synth/pmd_top.v
+GATE_CELL_MODELS = $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v) \
+  $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
+GATE_MACRO_MODELS = $(wildcard rtl/macros/*.sv)
+GATE_SOURCES = $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)
+GATE_OPTIONS = -nospecify
+GATE_TEST ?= first_load_back_to_back
+
+# One top-level test on the netlist, judged as in make test.
+.PHONY: gatesim
+gatesim: RUN_NAME := gate.$(GATE_TEST)
+gatesim: RUN_DIR := $(GATE_DIR)/sim
+gatesim: RUN_TOP := pmd_top
+gatesim: RUN_SOURCES = $(GATE_SOURCES)
+gatesim: RUN_MODULE := test_top
+gatesim: RUN_PYTHONPATH = $(DV_PYTHONPATH)
+gatesim: RUN_FILTER := \.test_$(GATE_TEST)$$
+gatesim: RUN_SEED := 1
+gatesim: RUN_OPTIONS := $(GATE_OPTIONS)
+gatesim: synth
+	$(sim_cocotb_recipe)
+	@$(PYTHON) dv/top/results.py cocotb:$(RUN_NAME):$(RUN_DIR)
+
+# Reset from X: the testbench of dv/gate fails on any unknown control output after the reset.
+.PHONY: xreset
+xreset: RUN_NAME := gate.xreset
+xreset: RUN_DIR := $(GATE_DIR)/xreset
+xreset: RUN_TOP := tb_xreset
+xreset: RUN_SOURCES = rtl/pmd_pkg.sv $(GATE_SOURCES) dv/gate/tb_xreset.sv
+xreset: RUN_SEED := 1
+xreset: RUN_OPTIONS := $(GATE_OPTIONS)
+xreset: synth
+	$(sim_sv_recipe)
+	@tail -n 5 $(RUN_DIR)/sim.log
+	@$(PYTHON) dv/top/results.py sv:$(RUN_NAME):$(RUN_DIR)
+
+# EQUIVALENCE
+# The netlist of make synth against the RTL, with the synthesis stages as hints and the macros
+# compared at their pins. The checker refuses inputs in its working folder, so they go one
+# folder below it. Only exit status 0 is a proof.
+# The reference holds x where a read can pass the end of the bad-pixel map's macro data
+# (SV-276), so an x of the reference may take any value (golden_x: dont_care). Registers are
+# free and both designs start from four clocks of reset. With the control rule on, the checker
+# finds no partner for the second flop of the reset synchronizer and gives no answer (exit 2),
+# so the rule is off and glitches on the internal reset are not looked for.
+EQCHECK ?= eqcheck
+EQCHECK_BUDGET ?= 1800
+EQCHECK_GOLDEN_X ?= dont_care
+EQCHECK_CONTROLS ?= control_rule: off
+EQCHECK_DIR = $(BUILD)/eqcheck/synth
+EQCHECK_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+define eqcheck_job
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: 'pmd_top'"; \
+	   echo "verilog_design2_top: 'pmd_top'"; \
+	   printf "liberty_files: [%s]\n" "$$(printf "'%s', " $(EQCHECK_LIBS) | sed -e 's/, $$//')"; \
+	   echo "mode: replace"; \
+	   echo "reset: {rst_ni: 0}"; \
+	   echo "reset_cycles: 4"; \
+	   echo "golden_x: $(EQCHECK_GOLDEN_X)"; \
+	   echo "$(EQCHECK_CONTROLS)"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk_i']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(EQCHECK_BUDGET)"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'eqcheck.log'"; } > $(1)
+endef
+
+.PHONY: eqcheck-synth
+eqcheck-synth: synth
+	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
+	@cp $(BUILD)/synth/pmd_top.v $(EQCHECK_DIR)/in/netlist.v
+	@cp -r $(BUILD)/synth/stages $(EQCHECK_DIR)/in/stages
+	@echo "  REF   pmd_top"
+	@$(SYNTH) ref --top pmd_top $(addprefix --lib ,$(EQCHECK_LIBS)) -D PMD_MACROS=1 -f rtl/pmd.f \
+	  -o $(EQCHECK_DIR)/in/ref.v --findings $(EQCHECK_DIR)/in/findings.txt > $(EQCHECK_DIR)/ref.log 2>&1 \
+	  || { tail -n 20 $(EQCHECK_DIR)/ref.log; exit 1; }
+	$(call eqcheck_job,$(EQCHECK_DIR)/job.yaml)
+	@echo "  EQ    pmd_top, budget $(EQCHECK_BUDGET) s"
+	@cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  grep -h "Verdict" run.log; echo "eqcheck exit status $$status"; exit $$status
