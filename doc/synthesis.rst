@@ -144,6 +144,62 @@ Elaboration warnings
 
 They are left as they are, because a guard would add logic for values that never occur.
 
+Netlist checks
+--------------
+
+The netlist of ``make synth`` is checked in three ways outside CI. Each target runs the synthesis
+first, so the checks always see the netlist of the current text. Gate-level simulation uses the
+platform's RVT cell models with their timing left out (``-nospecify``) and the macro models of
+``rtl/macros/``, in four states with no random fill. ``tools/README.rst`` names the tools.
+
+========================= ============================================= =============== =========
+Target                    What it runs                                  Result          Run time
+========================= ============================================= =============== =========
+``make xreset``           ``dv/gate/tb_xreset.sv``: inputs and state    pass            15 s
+                          unknown for three clocks, reset for four,
+                          then 500 clocks of idle inputs with the
+                          eight control outputs checked on each
+                          falling edge from the release of the
+                          internal reset
+``make eqcheck-synth``    netlist against the RTL, macros compared at   equivalent      1 min
+                          their pins, budget 1,800 s                    (exit 0)
+``make gatesim``          top-level test ``first_load_back_to_back``    fail            7 min
+                          with the reference model as scoreboard
+========================= ============================================= =============== =========
+
+The results are those of the default build at 52,104 cells. The run times include the synthesis,
+and the equivalence checker itself took 35 s.
+
+The equivalence proof holds under these conditions, which the checker names in its verdict:
+
+* Both designs start from four clocks of ``rst_ni`` low, and registers are paired freely, not one
+  to one.
+* An x of the RTL may take any value. The RTL holds x where a read of the bad-pixel map's macro
+  data can pass the end of its one-entry array (SV-276, see the elaboration warnings below).
+  With x held to one value (``golden_x: free``) the checker gave no answer within a budget of
+  1,500 s (exit 2) on the 64,816-cell build of the previous text.
+* The control rule is off, so glitches on clocks and resets are not looked for. With it on, the
+  checker found no partner in the RTL for the second flop of the reset synchronizer and gave no
+  answer (exit 2), also with plain controls.
+
+Gate-level failure
+~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` fails at 28,439 ns, at the first view after the calibration load, with
+``Cannot convert Logic('X') to bool`` in the stream source of the testbench.
+
+* What: ``s_axis_tready`` is unknown while ``s_axis_tvalid`` is low.
+* Expected: a known ``s_axis_tready``, as in the RTL run of the same test, which passes.
+* Observed: the stream source drives ``s_axis_tuser`` and ``s_axis_tdata`` unknown until its
+  first beat, and ``s_axis_tready`` is an AOI gate away from ``s_axis_tuser``, which the ingress
+  reads without ``s_axis_tvalid``. A trace of the unknown value back through the netlist ends at
+  the input ``s_axis_tuser`` alone (taken on the previous build, whose ingress is the same). The RTL hides the same dependence, because an unknown ``if``
+  condition takes its ``else`` branch in simulation.
+
+A stream receiver may change TREADY freely while TVALID is low, so the silicon is not wrong, but
+an unknown ready can reach the upstream block in its own gate-level simulation. Qualifying the
+header term of the ready with ``s_axis_tvalid_i`` would make it known. The RTL is unchanged here.
+
 Known issues
 ------------
 
