@@ -155,9 +155,10 @@ module pmd_ingress
   assign flux_zero = (beat_flux == '0);
 
   // HANDSHAKE
+  // Ready stays low without a beat, so that it never depends on TUSER while TVALID is low.
   always_comb begin
     s_axis_tready_o = 1'b0;
-    if (admit_i) begin
+    if (admit_i && s_axis_tvalid_i) begin
       if (s_axis_tuser_i) begin
         s_axis_tready_o = header_wants && (!view_open_q || close_fire);
       end else if (flux_wait_q || !view_open_q || closing_q || view_full) begin
