@@ -200,6 +200,11 @@ A stream receiver may change TREADY freely while TVALID is low, so the silicon i
 an unknown ready can reach the upstream block in its own gate-level simulation. Qualifying the
 header term of the ready with ``s_axis_tvalid_i`` would make it known. The RTL is unchanged here.
 
+As a probe, a copy of the testbench that drives zeros on ``s_axis_tuser`` and ``s_axis_tdata``
+until the first beat was run on the same netlist, outside the project. The test then passes on
+the netlist: 2,056 output beats checked against the reference model in 26,769 cycles, as in the
+RTL run, in 815 s of simulation.
+
 Known issues
 ------------
 
