@@ -191,10 +191,11 @@ Gate-level failure
 * What: ``s_axis_tready`` is unknown while ``s_axis_tvalid`` is low.
 * Expected: a known ``s_axis_tready``, as in the RTL run of the same test, which passes.
 * Observed: the stream source drives ``s_axis_tuser`` and ``s_axis_tdata`` unknown until its
-  first beat, and ``s_axis_tready`` is an AOI gate away from ``s_axis_tuser``, which the ingress
-  reads without ``s_axis_tvalid``. A trace of the unknown value back through the netlist ends at
-  the input ``s_axis_tuser`` alone (taken on the previous build, whose ingress is the same). The RTL hides the same dependence, because an unknown ``if``
-  condition takes its ``else`` branch in simulation.
+  first beat, and ``s_axis_tready`` is three gates from ``s_axis_tuser``, which the ingress reads
+  without ``s_axis_tvalid``. A trace of the unknown value back through the netlist ends at the
+  input ``s_axis_tuser`` alone (taken on the previous build, whose ingress is the same). The RTL
+  hides the same dependence, because an unknown ``if`` condition takes its ``else`` branch in
+  simulation.
 
 A stream receiver may change TREADY freely while TVALID is low, so the silicon is not wrong, but
 an unknown ready can reach the upstream block in its own gate-level simulation. Qualifying the
