@@ -163,12 +163,13 @@ Target                    What it runs                                  Result  
                           internal reset
 ``make eqcheck-synth``    netlist against the RTL, macros compared at   equivalent      1 min
                           their pins, budget 1,800 s                    (exit 0)
-``make gatesim``          top-level test ``first_load_back_to_back``    fail            7 min
+``make gatesim``          top-level test ``first_load_back_to_back``    pass            14 min
                           with the reference model as scoreboard
 ========================= ============================================= =============== =========
 
-The results are those of the default build at 52,104 cells. The run times include the synthesis,
-and the equivalence checker itself took 35 s.
+The ``xreset`` and ``eqcheck-synth`` results are those of the default build at 52,104 cells,
+before the ingress change below, and the ``gatesim`` result is that of the 52,428-cell build
+after it. The run times include the synthesis, and the equivalence checker itself took 35 s.
 
 The equivalence proof holds under these conditions, which the checker names in its verdict:
 
@@ -182,29 +183,15 @@ The equivalence proof holds under these conditions, which the checker names in i
   checker found no partner in the RTL for the second flop of the reset synchronizer and gave no
   answer (exit 2), also with plain controls.
 
-Gate-level failure
-~~~~~~~~~~~~~~~~~~
+Unknown input ready
+~~~~~~~~~~~~~~~~~~~
 
-``make gatesim`` fails at 28,439 ns, at the first view after the calibration load, with
-``Cannot convert Logic('X') to bool`` in the stream source of the testbench.
-
-* What: ``s_axis_tready`` is unknown while ``s_axis_tvalid`` is low.
-* Expected: a known ``s_axis_tready``, as in the RTL run of the same test, which passes.
-* Observed: the stream source drives ``s_axis_tuser`` and ``s_axis_tdata`` unknown until its
-  first beat, and ``s_axis_tready`` is three gates from ``s_axis_tuser``, which the ingress reads
-  without ``s_axis_tvalid``. A trace of the unknown value back through the netlist ends at the
-  input ``s_axis_tuser`` alone (taken on the previous build, whose ingress is the same). The RTL
-  hides the same dependence, because an unknown ``if`` condition takes its ``else`` branch in
-  simulation.
-
-A stream receiver may change TREADY freely while TVALID is low, so the silicon is not wrong, but
-an unknown ready can reach the upstream block in its own gate-level simulation. Qualifying the
-header term of the ready with ``s_axis_tvalid_i`` would make it known. The RTL is unchanged here.
-
-As a probe, a copy of the testbench that drives zeros on ``s_axis_tuser`` and ``s_axis_tdata``
-until the first beat was run on the same netlist, outside the project. The test then passes on
-the netlist: 2,056 output beats checked against the reference model in 26,769 cycles, as in the
-RTL run, in 815 s of simulation.
+The first ``make gatesim`` run failed at the first view after the calibration load, because
+``s_axis_tready`` was unknown while ``s_axis_tvalid`` was low. The stream source of the testbench
+drives ``s_axis_tuser`` unknown until its first beat, and the ingress decoded TUSER for the ready
+without TVALID. The RTL simulation hid this, because an unknown ``if`` condition takes its
+``else`` branch. The ingress now holds the ready low while TVALID is low, and ``make gatesim``
+passes (2,056 beats checked against the reference model, 52,428 cells).
 
 Known issues
 ------------
