@@ -171,8 +171,8 @@ define eqcheck_job
 	   echo "log_file: 'eqcheck.log'"; } > $(1)
 endef
 
-.PHONY: eqcheck-synth
-eqcheck-synth: synth
+.PHONY: equivalence
+equivalence: synth
 	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
 	@cp $(BUILD)/synth/pmd_top.v $(EQCHECK_DIR)/in/netlist.v
 	@cp -r $(BUILD)/synth/stages $(EQCHECK_DIR)/in/stages
