@@ -161,13 +161,13 @@ Target                    What it runs                                  Result  
                           eight control outputs checked on each
                           falling edge from the release of the
                           internal reset
-``make eqcheck-synth``    netlist against the RTL, macros compared at   equivalent      1 min
+``make equivalence``      netlist against the RTL, macros compared at   equivalent      1 min
                           their pins, budget 1,800 s                    (exit 0)
 ``make gatesim``          top-level test ``first_load_back_to_back``    pass            14 min
                           with the reference model as scoreboard
 ========================= ============================================= =============== =========
 
-The ``xreset`` and ``eqcheck-synth`` results are those of the default build at 52,104 cells,
+The ``xreset`` and ``equivalence`` results are those of the default build at 52,104 cells,
 before the ingress change below, and the ``gatesim`` result is that of the 52,428-cell build
 after it. The run times include the synthesis, and the equivalence checker itself took 35 s.
 
