@@ -144,6 +144,31 @@ package pmd_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Product and tile count of sizes while the design elaborates, written without the multiply
+  // and divide operators.
+  function automatic longint unsigned times(int unsigned a, int unsigned b);
+    longint unsigned result;
+    result = 0;
+    for (int i = 0; i < 32; i++) begin
+      if (b[i]) begin
+        result = result + (longint'(a) << i);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
+    int unsigned count;
+    int unsigned covered;
+    count   = 0;
+    covered = 0;
+    while (covered < size) begin
+      covered = covered + tile;
+      count   = count + 1;
+    end
+    return count;
+  endfunction
+
   // PIXEL FLAGS
   localparam int unsigned FLAG_STARVED = 0;
   localparam int unsigned FLAG_SATURATED = 1;

@@ -12,29 +12,8 @@ module pmd_ram_1r1w #(
     input  logic [                     WIDTH-1:0] wdata_i
 );
 
-  // SIZE ARITHMETIC
-  function automatic longint unsigned times(int unsigned a, int unsigned b);
-    longint unsigned result;
-    result = 0;
-    for (int i = 0; i < 32; i++) begin
-      if (b[i]) begin
-        result = result + (longint'(a) << i);
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
-    int unsigned count;
-    int unsigned covered;
-    count   = 0;
-    covered = 0;
-    while (covered < size) begin
-      covered = covered + tile;
-      count   = count + 1;
-    end
-    return count;
-  endfunction
+  import pmd_pkg::times;
+  import pmd_pkg::tiles;
 
   // MACRO CATALOGUE
   // Footprints include the 2 um placement halo on every side, in units of 0.01 um2.
