@@ -72,11 +72,26 @@ reorder depth and credits              2 * LANES                          16
 Performance
 ~~~~~~~~~~~
 
-With no output stall the block sustains one pixel every
-max(ROUNDS(d), BINS + 3) cycles, plus two cycles a view. At the default build
-and degree 3 this is 14 cycles a pixel at 425 MHz, measured between
-equivalent points of consecutive back-to-back views of 4,096 pixels (a single
-view with pipeline fill and drain measures slightly more).
+With no output stall, the front end (count-rate correction, logarithm and
+bad-pixel replacement) takes BINS + 3 cycles a pixel, and two more log cycles
+on the first pixel of a view for the flux norm. The Horner lanes take
+ROUNDS(d) cycles a pixel. The front end starts a pixel no later than it hands
+the previous one to the lanes, so a view of PPV pixels takes at most
+
+.. code-block:: text
+
+   (PPV - 1) * max(ROUNDS(d), BINS + 3) + max(ROUNDS(d), BINS + 5)
+
+cycles, measured between equivalent points of consecutive back-to-back views
+(a single view with pipeline fill and drain measures slightly more). When the
+lanes limit the rate with two cycles to spare (ROUNDS(d) >= BINS + 5), the
+flux norm is hidden and a view takes at most ROUNDS(d) * PPV cycles. When the
+front end limits it (ROUNDS(d) <= BINS + 3), a view takes at most
+(BINS + 3) * PPV + 2 cycles.
+
+At the default build and degree 3 (ROUNDS 14, BINS + 5 = 9) this is 14 cycles
+a pixel at 425 MHz over a view of 4,096 pixels. The ``throughput`` run checks
+this bound at the input and at the output.
 
 Ports of pmd_top
 ----------------
@@ -219,7 +234,7 @@ All ports are synchronous to ``clk_i``. Inputs are sampled on its rising edge.
    * - s_apb_pready
      - out
      - 1
-     - high out of reset (no wait states)
+     - one wait state on every access, low in reset
    * - s_apb_pslverr
      - out
      - 1
@@ -242,7 +257,9 @@ of ``clk_i`` after ``rst_ni`` rises.
 While ``rst_ni`` is low, and until the internal reset is released, no port
 accepts or offers a transfer: ``s_axis_tready``, ``m_axis_tvalid``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``s_apb_pready`` and ``irq_o`` are low.
-An APB access that is started during this time waits for PREADY.
+An APB access that is started during this time waits for PREADY. If its access
+phase is under way when the internal reset is released, PREADY is low in the
+first cycle after the release (the wait state) and high in the second.
 
 A reset clears the following:
 
@@ -260,9 +277,10 @@ Memory contents (table copies and coefficient banks) are not cleared. They are
 never read before they are rewritten, because the first commit after reset
 must load every table and every group that its map references.
 
-In the first cycle after the internal reset is released an APB access
-completes normally and reads see reset values. ``s_axis_tready`` stays low
-until a calibration set has been committed and CTRL.ENABLE is set.
+An APB access that starts in the first cycle after the internal reset is
+released completes normally with its one wait state, and a read sees reset
+values. ``s_axis_tready`` stays low until a calibration set has been committed
+and CTRL.ENABLE is set.
 
 The AXI read fabric must be reset together with the block, as AXI4 shares
 ARESETn between master and slave. No read beat from before a reset can then
@@ -588,15 +606,29 @@ OUT_SHIFT >= 4.
 Registers
 ---------
 
-The register file is an APB4 slave with 32-bit words and no wait states.
+The register file is an APB4 slave with 32-bit words. Every access, read or
+write, takes exactly one wait state:
+
+* In the first cycle of the access phase (PSEL and PENABLE high) PREADY is
+  low.
+* In the second cycle PREADY is high and the transfer completes. PRDATA and
+  PSLVERR are valid in this completing cycle.
+
+A write takes effect exactly once, at the clock edge that ends its completing
+cycle. This holds for write-one-to-clear bits and for LOAD_CTRL.START too. A
+read returns the value that the register held in the first cycle of the
+access phase, so a change made at the clock edge that ends that cycle is not
+seen. The setup phase of the next transfer may directly follow a completing
+cycle, and that transfer takes its own wait state.
+
 PSTRB selects the bytes of a write, and the merged word is range-checked.
 Bits outside the listed fields are ignored on write and read as 0. Write-only
 bits read as 0.
 
-PSLVERR is returned, with no effect, for an unmapped offset (read or write),
-for a write to a read-only register, and for a write whose merged field value
-is out of range. Offsets 0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped
-for m >= MATERIALS.
+PSLVERR is returned in the completing cycle, and the access then has no
+effect, for an unmapped offset (read or write), for a write to a read-only
+register, and for a write whose merged field value is out of range. Offsets
+0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped for m >= MATERIALS.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -741,7 +773,8 @@ Calibration loader
      - DESC_BASE_HI
      - RW
      - 0
-     - [31:0], bits at and above ADDR_W are ignored
+     - [31:0], bits at and above ADDR_W are not used and read back an
+       unspecified value
    * - 0x108
      - DESC_COUNT
      - RW
@@ -937,9 +970,13 @@ Checks and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each descriptor is checked in the order of the table below, and the first
-failing check aborts the list. TYPE, ALIGN, GROUP, LENGTH and LIVE are checked
-before any data of the descriptor is read. The end-of-list checks run after
-the last descriptor, with INDEX = DESC_COUNT.
+failing check aborts the list. An error response on a beat of the descriptor
+itself is reported as AXI ahead of every other check of that descriptor.
+TYPE, ALIGN, GROUP, LENGTH and LIVE are checked before any data of the image
+is read. AXI and MAP_ENTRY are then checked beat by beat as the image
+arrives, so the first failing beat decides, and AXI comes first within a
+beat. The end-of-list checks run after the last descriptor, with
+INDEX = DESC_COUNT.
 
 .. list-table::
    :header-rows: 1
@@ -967,8 +1004,8 @@ the last descriptor, with INDEX = DESC_COUNT.
        captured degree
    * - 7
      - LIVE
-     - COEF naming a group that the active epoch's map references (not
-       checked in the write pass of a quiesced list)
+     - COEF naming a group that the active epoch's map references (never
+       checked in a quiesced list)
    * - 1
      - AXI
      - RRESP other than OKAY on any beat, descriptor beats included
@@ -989,7 +1026,7 @@ the last descriptor, with INDEX = DESC_COUNT.
    * - 11
      - LOST
      - the write pass of a quiesced list failed a check that its verify pass
-       had passed
+       had passed (INDEX is that of the failing check in the write pass)
 
 On any error the loader stops issuing, drains every outstanding beat,
 records the code and index, raises LOAD_ERROR and does not commit. Tables
@@ -1069,9 +1106,9 @@ a normal list could then never reload coefficients. A list started with
 LOAD_CTRL.QUIESCE = 1 reloads groups that the active map uses:
 
 #. Verify pass. The loader runs the whole list without writing, with every
-   check but LIVE and every CRC. INVALID counts the groups that this pass has
-   verified as valid at the captured degree. An error aborts the list with no
-   effect.
+   check but LIVE and every CRC. For INVALID a group counts as valid at the
+   captured degree when it is valid now or when this pass has verified it. An
+   error aborts the list with no effect on the tables.
 #. Hold. STATUS.HOLD is set and no new header is accepted (TREADY low for
    header beats). A header that is presented still pads a short view. Pixel,
    cut and orphan beats are still accepted.
@@ -1125,8 +1162,14 @@ Concurrent requests
    * - Output backpressure during a commit.
      - The commit is unaffected. Backpressure only delays the drain of the
        old epoch, and so the capture of the next list.
-   * - An IRQ event in the cycle its bit is cleared by a W1C write.
-     - The bit stays set.
+   * - An IRQ event at the clock edge where a W1C write clears its bit (the
+       edge that ends the write's completing cycle).
+     - The bit stays set. An event at an earlier edge of the same access is
+       cleared by the write.
+   * - A register changes (an event, a counter, a statistic or the loader
+       state) while an APB read of it is in its access phase.
+     - The read returns the value held in the first cycle of the access
+       phase.
    * - A table read by a pixel and a loader write to the same table.
      - They go to different copies by construction. The loader writes only
        the copy that the active epoch does not select, and it starts only
@@ -1137,11 +1180,21 @@ Concurrent requests
    * - A header while STATUS.HOLD is set.
      - Held until the quiesced commit, then accepted under the new epoch. A
        short view is still padded.
+   * - A beat arrives as the idle timeout of its view expires.
+     - The view closes at the end of the VIEW_CLOSE_TIMEOUT-th consecutive
+       cycle with TVALID low. A beat in the next cycle finds it closed (a
+       pixel beat is an orphan), and a beat one cycle earlier restarts the
+       count.
+   * - An APB write and an input beat at the same clock edge (for example
+       PIXELS_PER_VIEW written as a header is accepted, or CTRL.ENABLE
+       cleared as a beat is accepted).
+     - The beat sees the register value from before the write.
    * - CTRL.ENABLE cleared in the middle of a view.
      - Input stops with nothing lost, and the view is not closed by the
        timeout while TVALID stays high.
    * - An APB access in the first cycle after reset.
-     - Completes normally with reset values.
+     - Completes normally with its one wait state, and a read returns reset
+       values.
 
 Commit protocol model
 ---------------------

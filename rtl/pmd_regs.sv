@@ -5,7 +5,7 @@ module pmd_regs
     parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
 ) (
     input logic clk_i,
-    // The synchronized reset also drives PREADY and disables the assertions.
+    // The reset also disables the assertions.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -112,17 +112,35 @@ module pmd_regs
 
   // ACCESS
   logic                                          access;
-  logic                                          write;
+  logic                                          first;  // first access-phase cycle
   logic        [APB_ADDR_W-1:0]                  address;
   logic        [APB_DATA_W-1:0]                  byte_mask;
+  logic                                          pready_q;
 
   assign access  = psel_i && penable_i;
-  assign write   = access && pwrite_i;
+  assign first   = access && !pready_q;
   assign address = {paddr_i[APB_ADDR_W-1:WORD_SHIFT], WORD_SHIFT'(0)};
 
   for (genvar k = 0; k < STRB_W; k++) begin : g_byte_mask
     assign byte_mask[k<<3+:8] = {8{pstrb_i[k]}};
   end
+
+  // RANGE CHECKS
+  // Each checked field merges the write data into its own register instead of the read mux
+  // output, so the checks run beside the address decode and the mux stays off the PSLVERR path.
+  logic [    LENGTH_W-1:0] new_pixels_per_view;
+  logic [    LENGTH_W-1:0] new_row_pixels;
+  logic [   TIMEOUT_W-1:0] new_timeout;
+  logic [    DEGREE_W-1:0] new_degree;
+  logic [      FLUX_W-1:0] new_flux_ref;
+  logic [RATE_SHIFT_W-1:0] new_rate_shift;
+
+  assign new_pixels_per_view = LENGTH_W'((32'(pixels_per_view_q) & ~byte_mask) | (pwdata_i & byte_mask));
+  assign new_row_pixels = LENGTH_W'((32'(row_pixels_q) & ~byte_mask) | (pwdata_i & byte_mask));
+  assign new_timeout = TIMEOUT_W'((32'(close_timeout_q) & ~byte_mask) | (pwdata_i & byte_mask));
+  assign new_degree = DEGREE_W'((32'(params_q.degree) & ~byte_mask) | (pwdata_i & byte_mask));
+  assign new_flux_ref = (params_q.flux_ref & ~byte_mask) | (pwdata_i & byte_mask);
+  assign new_rate_shift = RATE_SHIFT_W'((32'(params_q.rate_shift) & ~byte_mask) | (pwdata_i & byte_mask));
 
   // DECODE
   // current is the register as read, merged the word a write would leave.
@@ -163,27 +181,27 @@ module pmd_regs
       REG_PIXELS_PER_VIEW: begin
         writable = 1'b1;
         current  = 32'(pixels_per_view_q);
-        in_range = merged[LENGTH_W-1:0] != '0 && merged[LENGTH_W-1:0] <= LENGTH_W'(CFG.PIXELS_MAX);
+        in_range = new_pixels_per_view != '0 && new_pixels_per_view <= LENGTH_W'(CFG.PIXELS_MAX);
       end
       REG_ROW_PIXELS: begin
         writable = 1'b1;
         current  = 32'(row_pixels_q);
-        in_range = merged[LENGTH_W-1:0] != '0 && merged[LENGTH_W-1:0] <= LENGTH_W'(CFG.PIXELS_MAX);
+        in_range = new_row_pixels != '0 && new_row_pixels <= LENGTH_W'(CFG.PIXELS_MAX);
       end
       REG_VIEW_CLOSE_TIMEOUT: begin
         writable = 1'b1;
         current  = 32'(close_timeout_q);
-        in_range = merged[TIMEOUT_W-1:0] != '0;
+        in_range = new_timeout != '0;
       end
       REG_DEGREE: begin
         writable = 1'b1;
         current  = 32'(params_q.degree);
-        in_range = merged[DEGREE_W-1:0] != '0 && merged[DEGREE_W-1:0] <= DEGREE_W'(CFG.MAX_DEGREE);
+        in_range = new_degree != '0 && new_degree <= DEGREE_W'(CFG.MAX_DEGREE);
       end
       REG_FLUX_REF: begin
         writable = 1'b1;
         current  = params_q.flux_ref;
-        in_range = merged != '0;
+        in_range = new_flux_ref != '0;
       end
       REG_STARVE_MIN: begin
         writable = 1'b1;
@@ -196,7 +214,7 @@ module pmd_regs
       REG_RATE_SHIFT: begin
         writable = 1'b1;
         current  = 32'(params_q.rate_shift);
-        in_range = merged[RATE_SHIFT_W-1:0] <= RATE_SHIFT_W'(RATE_SHIFT_MAX);
+        in_range = new_rate_shift <= RATE_SHIFT_W'(RATE_SHIFT_MAX);
       end
       REG_X_MAX: begin
         writable = 1'b1;
@@ -259,10 +277,30 @@ module pmd_regs
   end
 
   logic error;
-  logic write_ok;
 
-  assign error    = !mapped || (pwrite_i && !(writable && in_range));
-  assign write_ok = write && !error;
+  assign error = !mapped || (pwrite_i && !(writable && in_range));
+
+  // REGISTERED ACCESS
+  // Every access is decoded in its first access-phase cycle and completes in the next one, so
+  // PREADY, PRDATA and PSLVERR come from flops. A write lands at the completing edge from the
+  // address and data still on the bus, which APB holds stable through the wait state.
+  logic                  pslverr_q;
+  logic [APB_DATA_W-1:0] prdata_q;
+  logic                  write_ok_q;  // accepted write, completes this cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q   <= 1'b0;
+      pslverr_q  <= 1'b0;
+      prdata_q   <= '0;
+      write_ok_q <= 1'b0;
+    end else begin
+      pready_q   <= first;
+      pslverr_q  <= first && error;
+      prdata_q   <= (first && !pwrite_i) ? current : '0;
+      write_ok_q <= first && pwrite_i && !error;
+    end
+  end
 
   // CONTROL AND STAGING REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +319,7 @@ module pmd_regs
       desc_count_q        <= '0;
       quiesce_q           <= 1'b0;
       irq_enable_q        <= '0;
-    end else if (write_ok) begin
+    end else if (write_ok_q) begin
       unique case (address)
         REG_CTRL:               enable_q <= merged[0];
         REG_IRQ_ENABLE:         irq_enable_q <= merged[IRQ_W-1:0];
@@ -307,7 +345,7 @@ module pmd_regs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_shift_q[m] <= OUT_SHIFT_RESET;
-      end else if (write_ok && address == REG_OUT_SHIFT + APB_ADDR_W'(m << WORD_SHIFT)) begin
+      end else if (write_ok_q && address == REG_OUT_SHIFT + APB_ADDR_W'(m << WORD_SHIFT)) begin
         out_shift_q[m] <= merged[OUT_SHIFT_W-1:0];
       end
     end
@@ -319,7 +357,7 @@ module pmd_regs
     if (!rst_ni) begin
       load_request_q <= 1'b0;
     end else begin
-      load_request_q <= write_ok && address == REG_LOAD_CTRL && merged[LOAD_START];
+      load_request_q <= write_ok_q && address == REG_LOAD_CTRL && merged[LOAD_START];
     end
   end
 
@@ -343,9 +381,9 @@ module pmd_regs
   end
 
   // IRQ_STATUS is cleared from the strobed write data, not from the merged word.
-  assign irq_clear = (write_ok && address == REG_IRQ_STATUS) ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
+  assign irq_clear = (write_ok_q && address == REG_IRQ_STATUS) ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
   assign irq_status_next = (irq_status_q & ~irq_clear) | irq_events;
-  assign irq_enable_next = (write_ok && address == REG_IRQ_ENABLE) ? merged[IRQ_W-1:0] : irq_enable_q;
+  assign irq_enable_next = (write_ok_q && address == REG_IRQ_ENABLE) ? merged[IRQ_W-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,11 +396,9 @@ module pmd_regs
   end
 
   // OUTPUTS
-  // PREADY follows the synchronized reset, so an access in the first cycle after
-  // reset completes without a wait state.
-  assign pready_o           = rst_ni;
-  assign pslverr_o          = access && error;
-  assign prdata_o           = (access && !pwrite_i) ? current : '0;
+  assign pready_o           = pready_q;
+  assign pslverr_o          = pslverr_q;
+  assign prdata_o           = prdata_q;
 
   assign enable_o           = enable_q;
   assign pixels_per_view_o  = pixels_per_view_q;
@@ -377,6 +413,7 @@ module pmd_regs
   assign irq_o              = irq_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i)
   else $error("PENABLE without PSEL");
 
@@ -405,5 +442,57 @@ module pmd_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q))
   else $error("interrupt does not follow status and enable");
+
+  // APB HANDSHAKE
+  // The checks that look ahead from an access phase also take the sampled reset in their antecedent.
+  // The disable condition sees the current reset, already high at the releasing edge, while PREADY
+  // was still held low at that edge by an access phase under way through the reset.
+  ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i)
+  else $error("PREADY outside the access phase");
+
+  wait_state_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> !pready_o)
+  else $error("access completed in its first access-phase cycle");
+
+  one_wait_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && psel_i && penable_i && !pready_o |=> pready_o)
+  else $error("access not completed after one wait state");
+
+  one_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o)
+  else $error("PREADY high in two consecutive cycles");
+
+  error_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o)
+  else $error("PSLVERR without PREADY");
+
+  read_data_at_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prdata_o != '0 |-> pready_o && !pwrite_i)
+  else $error("PRDATA driven outside a read completion");
+
+  write_at_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_ok_q |-> pready_o && pwrite_i && !pslverr_o)
+  else $error("register write outside a write completion");
+
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && psel_i && penable_i && !pready_o |=>
+      psel_i && penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pprot_i
+  ) && (!pwrite_i || $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  )))
+  else $error("APB request changed during the wait state");
+
+  enable_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !penable_i)
+  else $error("PENABLE still high after the transfer completed");
+`endif
 
 endmodule

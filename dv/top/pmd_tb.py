@@ -76,6 +76,9 @@ EVENT_LAG = 3 * COMMIT_WINDOW
 
 RAM_SIZE = 1 << 23
 
+# Every APB access has one wait state, so its access phase lasts two cycles
+APB_ACCESS_CYCLES = 2
+
 
 class TestbenchError(AssertionError):
     pass
@@ -152,6 +155,7 @@ class Testbench:
         self.check_first_rready = False
         self.deferred_errors = []
         self.read_checks = collections.deque()
+        self.apb_access = None
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -213,6 +217,9 @@ class Testbench:
             self.outstanding_reads = 0
             self.last_irq = 0
             self.samples_out_of_reset = 0
+            if self.apb_access is not None and self.apb_access["event"] is not None:
+                self.events.remove(self.apb_access["event"])
+            self.apb_access = None
             return
         self.samples_out_of_reset += 1
 
@@ -222,18 +229,7 @@ class Testbench:
         self.last_irq = irq
 
         events = self.events
-        if dut.s_apb_psel.value and dut.s_apb_penable.value and dut.s_apb_pready.value:
-            address = int(dut.s_apb_paddr.value)
-            pslverr = int(dut.s_apb_pslverr.value)
-            if dut.s_apb_pwrite.value:
-                write = (address, int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
-            else:
-                write = None
-                check = self.read_checks.popleft() if self.read_checks else True
-                kind = "read" if check else "unchecked read"
-                events.append((cycle, kind, (address, int(dut.s_apb_prdata.value), pslverr)))
-        else:
-            write = None
+        write = self._sample_apb(dut, cycle)
 
         tvalid = int(dut.s_axis_tvalid.value)
         if tvalid:
@@ -271,6 +267,44 @@ class Testbench:
 
         if write is not None:
             events.append((cycle, "write", write))
+
+    def _sample_apb(self, dut, cycle):
+        """Track one APB access; returns a completed write for the event list, else None.
+
+        A read goes into the event list at its first access cycle, because it returns the
+        value of that cycle, and its data is filled in when it completes.
+        """
+        access = self.apb_access
+        if not (dut.s_apb_psel.value and dut.s_apb_penable.value):
+            if access is not None:
+                raise TestbenchError(f"APB access at 0x{access['address']:03x} left its access "
+                                     f"phase without PREADY at cycle {cycle}")
+            return None
+
+        if access is None:
+            access = {"address": int(dut.s_apb_paddr.value), "write": bool(dut.s_apb_pwrite.value),
+                      "start": cycle, "cycles": 0, "read": None, "event": None}
+            if not access["write"]:
+                check = self.read_checks.popleft() if self.read_checks else True
+                access["read"] = [access["address"], None, None]
+                access["event"] = (cycle, "read" if check else "unchecked read", access["read"])
+                self.events.append(access["event"])
+            self.apb_access = access
+        access["cycles"] += 1
+        if not dut.s_apb_pready.value:
+            return None
+
+        self.apb_access = None
+        if access["cycles"] != APB_ACCESS_CYCLES:
+            self.deferred_errors.append(
+                f"APB {'write' if access['write'] else 'read'} at 0x{access['address']:03x} from "
+                f"cycle {access['start']} took {access['cycles']} access cycles, not "
+                f"{APB_ACCESS_CYCLES} (one wait state)")
+        pslverr = int(dut.s_apb_pslverr.value)
+        if access["write"]:
+            return (access["address"], int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
+        access["read"][1:] = [int(dut.s_apb_prdata.value), pslverr]
+        return None
 
     def _check_reset_outputs(self, dut):
         for name in ("s_axis_tready", "m_axis_tvalid", "m_axi_arvalid", "m_axi_rready",
@@ -341,6 +375,13 @@ class Testbench:
         idle = 0
         while events and events[0][0] <= up_to:
             cycle, kind, payload = events.popleft()
+            if kind in ("read", "unchecked read") and payload[1] is None:
+                # still in its access phase: wait for it, unless it has taken too long
+                if up_to - cycle >= EVENT_LAG:
+                    raise TestbenchError(f"APB read 0x{payload[0]:03x} from cycle {cycle} has no "
+                                         f"PREADY after {up_to - cycle} cycles")
+                events.appendleft((cycle, kind, payload))
+                break
             if kind == "idle":
                 idle += 1
                 continue

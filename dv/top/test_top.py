@@ -1,11 +1,13 @@
 import math
+from typing import NamedTuple
 
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import calibration as cal
-from pmd_tb import (BUILD0, BUILD1, CTRL, DEGREE, FLUX_REF, ID, IRQ_ENABLE, IRQ_STATUS, LOAD_CTRL,
+from pmd_tb import (BUILD0, BUILD1, CTRL, DEGREE, DESC_COUNT, EVENT_LAG, FLUX_REF, ID,
+                    IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_LOAD_ERROR, IRQ_STATUS, LOAD_CTRL, LOAD_START,
                     LOAD_STATUS, OUT_SHIFT, PIXELS_PER_VIEW, RATE_SHIFT, ROW_PIXELS, STATUS,
                     STAT_MAX, STAT_MIN, VIEW_CLOSE_TIMEOUT, X_MAX, Stream, Testbench,
                     TestbenchError)
@@ -59,6 +61,255 @@ async def test_registers(dut):
     await tb.check_registers(registers)
     await tb.cycles(40)
     tb.flush_events()
+    tb.check_deferred()
+
+
+# APB ACCESS TIMING
+UNMAPPED = 0x0FC
+ID_VALUE = 0x504D4401
+RACE_READS = 40
+
+
+class ApbSample(NamedTuple):
+    pready: str
+    pslverr: str
+    prdata: int  # None unless PREADY is high and PRDATA is 0 or 1 throughout
+    irq: str
+
+
+class ApbProbe:
+    """Drives the APB port by hand, a phase at each falling edge, and samples every access cycle.
+
+    Each access starts at a falling edge with its setup phase and returns at the falling edge
+    after it completes, where the next access may follow at once or idle() ends the train.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+        self.failures = []
+
+    def idle(self):
+        dut = self.dut
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 0
+
+    async def idle_cycles(self, count):
+        self.idle()
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+        await FallingEdge(self.dut.clk_i)
+
+    def sample(self):
+        dut = self.dut
+        pready = str(dut.s_apb_pready.value)
+        prdata = None
+        if pready == "1" and dut.s_apb_prdata.value.is_resolvable:
+            prdata = int(dut.s_apb_prdata.value)
+        return ApbSample(pready, str(dut.s_apb_pslverr.value), prdata, str(dut.irq_o.value))
+
+    async def access(self, address, write=False, data=0, strobe=0xF):
+        dut = self.dut
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_paddr.value = address
+        dut.s_apb_pwrite.value = int(write)
+        dut.s_apb_pwdata.value = data
+        dut.s_apb_pstrb.value = strobe
+        dut.s_apb_pprot.value = 0
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_penable.value = 1
+        samples = []
+        while not samples or samples[-1].pready != "1":
+            await RisingEdge(dut.clk_i)
+            samples.append(self.sample())
+            if len(samples) > 8:
+                break
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_penable.value = 0
+        return samples
+
+    def check(self, name, samples, data=None, error=False):
+        """One wait state, then PSLVERR and PRDATA as given in the completing cycle."""
+        pattern = "".join(sample.pready for sample in samples)
+        if pattern != "01":
+            self.failures.append(f"{name}: PREADY over the access phase {pattern}, expected 01")
+        last = samples[-1]
+        if last.pready != "1":
+            return
+        if last.pslverr != str(int(error)):
+            self.failures.append(f"{name}: PSLVERR {last.pslverr} in the completing cycle, "
+                                 f"expected {int(error)}")
+        if data is not None and last.prdata != data:
+            shown = "not 0 or 1" if last.prdata is None else f"0x{last.prdata:08x}"
+            self.failures.append(f"{name}: PRDATA {shown} in the completing cycle, expected 0x{data:08x}")
+
+    async def read(self, address, data=None, error=False, name=None):
+        samples = await self.access(address)
+        self.check(name or f"read 0x{address:03x}", samples, data, error)
+        return samples
+
+    async def write(self, address, data, strobe=0xF, error=False, name=None):
+        samples = await self.access(address, True, data, strobe)
+        self.check(name or f"write 0x{address:03x} = 0x{data:x}", samples, error=error)
+        return samples
+
+
+async def reset_release(tb, access_phase=False):
+    """Pulse rst_ni, released at a falling edge; returns at that edge.
+
+    With access_phase set, a read of PIXELS_PER_VIEW is in its access phase through the reset.
+    """
+    dut = tb.dut
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    if access_phase:
+        dut.s_apb_psel.value = 1
+        dut.s_apb_paddr.value = PIXELS_PER_VIEW
+        dut.s_apb_pwrite.value = 0
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_penable.value = 1
+    await tb.cycles(4)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
+@cocotb.test()
+async def test_apb_access_timing(dut):
+    """One wait state on every access, driven by hand: PREADY, PRDATA, PSLVERR and write effect."""
+    tb = Testbench(dut, seed=18, max_cycles=20_000)
+    tb.watch_commits = False
+    await tb.start()
+    await tb.cycles(2)
+    await FallingEdge(dut.clk_i)
+    probe = ApbProbe(tb)
+    pixels_max = tb.build.PIXELS_MAX
+
+    # single accesses, mapped and unmapped
+    await probe.read(ID, ID_VALUE)
+    await probe.idle_cycles(1)
+    await probe.read(PIXELS_PER_VIEW, pixels_max)
+    await probe.idle_cycles(2)
+    await probe.read(UNMAPPED, error=True)
+    await probe.idle_cycles(1)
+    await probe.write(ROW_PIXELS, 48)
+    await probe.idle_cycles(1)
+    await probe.write(UNMAPPED, 1, error=True)
+    await probe.idle_cycles(1)
+    await probe.write(ID, 0, error=True)
+    await probe.idle_cycles(1)
+    await probe.write(ROW_PIXELS, 0, error=True)
+    await probe.idle_cycles(1)
+    await probe.read(ROW_PIXELS, 48, name="read of ROW_PIXELS after a refused write")
+
+    # back to back, PSEL held high from one transfer to the next
+    await probe.write(ROW_PIXELS, 32, name="back-to-back write")
+    await probe.read(ROW_PIXELS, 32, name="back-to-back read after its write")
+    await probe.read(UNMAPPED, error=True, name="back-to-back unmapped read")
+    await probe.write(UNMAPPED, 2, error=True, name="back-to-back unmapped write")
+    await probe.write(VIEW_CLOSE_TIMEOUT, 0x00AB00, strobe=0b0010, name="back-to-back strobed write")
+    await probe.read(VIEW_CLOSE_TIMEOUT, 0x01AB00, name="back-to-back read after a strobed write")
+    await probe.write(ID, 5, error=True, name="back-to-back read-only write")
+    await probe.read(ID, ID_VALUE, name="back-to-back read of ID")
+    await probe.idle_cycles(2)
+
+    # LOAD_ERROR from an empty list before the first commit (INCOMPLETE)
+    await probe.write(DESC_COUNT, 0)
+    await probe.write(LOAD_CTRL, LOAD_START, name="START of an empty list")
+    await probe.idle_cycles(60)
+    await probe.read(LOAD_STATUS, 9 << 8, name="LOAD_STATUS after the empty list")
+    await probe.read(IRQ_STATUS, 1 << 1, name="IRQ_STATUS after the empty list")
+    await probe.idle_cycles(1)
+
+    # A write changes irq_o from the cycle after its completing cycle, and not before.
+    enable = IRQ_COMMIT_DONE | IRQ_LOAD_ERROR
+    samples = await probe.write(IRQ_ENABLE, enable)
+    probe.idle()
+    await RisingEdge(dut.clk_i)
+    after = probe.sample().irq
+    during = "".join(sample.irq for sample in samples)
+    if during != "0" * len(samples) or after != "1":
+        probe.failures.append(f"IRQ_ENABLE write: irq_o {during} over the access phase and {after} "
+                              f"in the next cycle, expected 00 and 1")
+    await FallingEdge(dut.clk_i)
+    samples = await probe.write(IRQ_STATUS, IRQ_LOAD_ERROR, name="W1C of LOAD_ERROR")
+    probe.idle()
+    await RisingEdge(dut.clk_i)
+    after = probe.sample().irq
+    during = "".join(sample.irq for sample in samples)
+    if during != "1" * len(samples) or after != "0":
+        probe.failures.append(f"IRQ_STATUS W1C: irq_o {during} over the access phase and {after} "
+                              f"in the next cycle, expected 11 and 0")
+    await FallingEdge(dut.clk_i)
+
+    # A read returns the value of its first access cycle. LOAD_ERROR is raised while reads of
+    # IRQ_STATUS run back to back, at three offsets, so that some read sees it rise between
+    # its two access cycles; irq_o shows the bit in the same cycle.
+    decisive = 0
+    for delay in range(3):
+        await probe.write(LOAD_CTRL, LOAD_START, name="START of an empty list")
+        if delay:
+            await probe.idle_cycles(delay - 1)
+        reads = []
+        for _ in range(RACE_READS):
+            tb.read_checks.append(False)
+            reads.append(await probe.read(IRQ_STATUS, name="IRQ_STATUS read during the list"))
+        await probe.idle_cycles(1)
+        if reads[-1][-1].prdata is None or not reads[-1][-1].prdata & IRQ_LOAD_ERROR:
+            probe.failures.append(f"LOAD_ERROR not seen within {RACE_READS} reads after START")
+        for index, samples in enumerate(reads):
+            if [sample.pready for sample in samples] != ["0", "1"] or samples[-1].prdata is None:
+                continue
+            first, last = samples
+            seen = str((last.prdata >> 1) & 1)
+            if seen != first.irq:
+                probe.failures.append(
+                    f"IRQ_STATUS read {index} after START (offset {delay}): LOAD_ERROR {seen}, but irq_o "
+                    f"was {first.irq} in its first access cycle and {last.irq} in its completing cycle")
+            decisive += first.irq == "0" and last.irq == "1"
+        await probe.write(IRQ_STATUS, IRQ_LOAD_ERROR, name="W1C of LOAD_ERROR")
+        await probe.idle_cycles(1)
+    if not decisive:
+        probe.failures.append("no IRQ_STATUS read saw LOAD_ERROR rise between its access cycles")
+
+    # reset: setup phase in the first cycle after the release
+    await reset_release(tb)
+    await tb.cycles(2)
+    await FallingEdge(dut.clk_i)
+    await probe.read(ROW_PIXELS, 64, name="read with its setup phase in the first cycle after reset")
+    await probe.write(ROW_PIXELS, 40, name="back-to-back write after reset")
+    await probe.read(ROW_PIXELS, 40, name="back-to-back read after reset")
+    await probe.idle_cycles(2)
+
+    # reset: access phase from the first cycle after the release
+    await reset_release(tb)
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    await probe.read(ROW_PIXELS, 64, name="read with its access phase from the first cycle after reset")
+    await probe.idle_cycles(2)
+
+    # reset: access phase under way through the reset
+    await reset_release(tb, access_phase=True)
+    samples = []
+    for _ in range(2):
+        await RisingEdge(dut.clk_i)
+        if probe.sample().pready != "0":
+            probe.failures.append("PREADY high before the internal reset is released")
+    while not samples or samples[-1].pready != "1":
+        await RisingEdge(dut.clk_i)
+        samples.append(probe.sample())
+        if len(samples) > 8:
+            break
+    await FallingEdge(dut.clk_i)
+    probe.check("read held in its access phase through reset", samples, pixels_max)
+    await probe.idle_cycles(EVENT_LAG + 4)
+
+    tb.flush_events()
+    for failure in probe.failures:
+        tb.log.error("%s", failure)
+    distinct = list(dict.fromkeys(probe.failures))
+    assert not probe.failures, f"{len(probe.failures)} APB timing failures, first: " + "; ".join(distinct[:6])
     tb.check_deferred()
 
 
@@ -138,6 +389,39 @@ async def test_idle_close_short_view(dut):
 
 
 @cocotb.test()
+async def test_idle_timeout_boundary(dut):
+    """A pixel beat after idle gaps around VIEW_CLOSE_TIMEOUT: counted in the view, or an orphan."""
+    timeout = 24
+    tb, calibration, stream = await ready(dut, seed=19, timeout=timeout)
+    gaps = []
+
+    async def watch_gaps():
+        idle = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            if dut.s_axis_tvalid.value:
+                if idle:
+                    gaps.append(idle)
+                idle = 0
+            else:
+                idle += 1
+
+    watcher = cocotb.start_soon(watch_gaps())
+    for pause in range(timeout - 4, timeout + 3):
+        stream.view(256, pixels=stream.pixels(40))
+        await tb.wait_input_sent()
+        await tb.cycles(pause)
+        tb.send_beat(tb.pixel_word(stream.pixels(1)[0]), 0)
+        await tb.wait_input_sent()
+    await tb.finish()
+    watcher.cancel()
+
+    tb.log.info("idle gaps before a beat: %s", sorted(set(gaps)))
+    for gap in (timeout - 1, timeout):
+        assert gap in gaps, f"no beat after exactly {gap} idle cycles (gaps {sorted(set(gaps))})"
+
+
+@cocotb.test()
 async def test_bad_pixel_ends_truncated_view(dut):
     """The last real pixel of a truncated view is bad; its right neighbour is a pad."""
     tb, calibration, stream = await ready(dut, seed=6, bad={99, 150, 151}, timeout=500)
@@ -197,8 +481,9 @@ async def reset_and_poke(tb):
     dut.rst_ni.value = 1
     release = tb.cycle
     value = await read
-    # The access was pending through reset, so it completes in the first cycle that PREADY
-    # may be high: the third sample after the release.
+    # The access phase starts in the first cycle after the internal reset is released and
+    # completes one wait state later, at the fourth sample after the release. The monitor
+    # checks the wait state itself.
     assert tb.cycle - release <= 4, f"first APB access took {tb.cycle - release} cycles after reset"
     assert value == tb.build.PIXELS_MAX, hex(value)
     await tb.cycles(2)
