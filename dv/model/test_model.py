@@ -398,6 +398,18 @@ def test_live_group_and_quiesced_reload():
     assert model.epoch != epoch and model.quiesce is None and model.calibrated
 
 
+def test_quiesced_commit_waits_for_pixels_in_flight():
+    model, memory, cal = calibrated_model(ppv=4)
+    send_view(model, cal, 1, 4, np.random.default_rng(8))
+    used = sorted(set(cal.groups))
+    builder = ListBuilder(memory, DESC + 0x400, DATA + 0x100000)
+    builder.add(COEF, cal.coef_image(used[0], 1), used[0], 1)
+    assert run(model, cal, builder, quiesce=True) == (0, 0)
+    assert not model.view_active and model.in_flight
+    with pytest.raises(ModelError):
+        model.commit_observed()
+
+
 def test_quiesced_list_lost():
     model, memory, cal = calibrated_model()
     used = sorted(set(cal.groups))

@@ -377,8 +377,8 @@ class Model:
         active.  A quiesced list runs its write pass from memory here.
         """
         if self.quiesce is not None:
-            if self.view_active:
-                self._error("quiesced write pass while a view is active")
+            if self.view_active or self.in_flight:
+                self._error("quiesced write pass while a view is active or a pixel is in flight")
             record = self._write_pass()
             if record is None:
                 self._error(f"commit observed, but the write pass ends with {self.load_result}")
