@@ -105,11 +105,13 @@ $(eval $(call cocotb_unit,unit.log_norm.bins6,dv/unit/log,tb_log_norm,dv/unit/lo
 # Self-checking testbenches: name, toplevel, file list, seed, options.
 $(eval $(call sv_unit,unit.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,))
 $(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))
+$(eval $(call sv_unit,unit.ram_wrappers.read_x,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS +define+PMD_MACRO_READ_X))
 $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotator_check,formal/rotator/files.f,1,+define+PMD_LANES=$(lanes))))
 
 # TOP-LEVEL TESTS
 include dv/top/tests.mk
 include dv/top/tests_errors.mk
+include dv/top/tests_macros.mk
 include dv/mutants.mk
 include dv/coverage.mk
 

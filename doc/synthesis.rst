@@ -96,6 +96,33 @@ built from flops. The rate table is built the same way. Each of its 32 segments 
 copies make a 128 x 48 RAM that fits one ``fakeregfile_128x64``. A single 64 x 72 entry would
 have needed two ``fakeregfile_64x64`` and a 48-bit staging register for the first beat.
 
+Read data of a macro is used only in the cycle after the read, because the platform's models drive x
+after every cycle in which the macro is not enabled. The wrappers keep the row and lane of a read
+for that one cycle and hold no data, and a memory of one macro row or one word a row has no select
+register at all. Every consumer therefore takes its data in the cycle after the read, and reads the
+word again where it needs it later. Reading again costs a few gates of address select and no flops,
+where holding an air entry past bin 0 would have cost 48 flops.
+
+=================== ==========================================================================
+Memory              Reads
+=================== ==========================================================================
+rate table          ``g2`` in the cycle before M1, ``{g1, g0}`` in the cycles before the
+                    addends of phases 0 and 2, each repeated in every stalled cycle
+air references      the whole entry once for each bin, in the cycle before the bin leaves the
+                    log unit, repeated while the pipeline holds
+bad-pixel map       at the input handshake, repeated in every cycle that the lookahead pixel
+                    waits
+group map           once a pixel, taken into the response register
+coefficient banks   once a lane request, taken into the response register
+=================== ==========================================================================
+
+The models in ``rtl/macros/`` hold their read data until the next read. With ``PMD_MACRO_READ_X``
+defined along with ``PMD_MACROS`` they drive x in every cycle but the one after a read, which is
+stricter than the platform's models after a write. The ``macros.*`` runs of
+``dv/top/tests_macros.mk`` repeat top-level and unit tests of every table in this mode, and
+``unit.ram_wrappers.read_x`` checks that the x of an idle macro reaches the wrapper output. An x in
+an output beat fails the testbench.
+
 The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
 the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
 no Verilog model in synthesis. The wrappers hold no multiplier in either form.

@@ -42,16 +42,29 @@ module pmd_badpix
   // on one address.
   localparam int unsigned MAP_DEPTH = COPIES << WORD_ADDR_W;
 
-  logic                   map_read;
-  logic                   map_read_copy;
-  logic                   map_write;
-  logic [ MAP_WORD_W-1:0] map_rdata;
-  logic [WORD_ADDR_W-1:0] map_write_addr;
-  logic [WORD_ADDR_W-1:0] map_read_addr;
+  logic                          handshake;
+  logic                          map_read;
+  logic                          map_read_epoch;
+  logic                          map_read_copy;
+  logic                          map_write;
+  logic        [ MAP_WORD_W-1:0] map_rdata;
+  logic        [WORD_ADDR_W-1:0] map_write_addr;
+  logic        [WORD_ADDR_W-1:0] map_read_addr;
 
-  assign map_read = in_valid_i && in_ready_o;
-  assign map_read_copy = select_i[in_data_i.tag.epoch].bad;
-  assign map_read_addr = in_data_i.tag.index[PIX_W-1:BIT_W];
+  // LOOKAHEAD
+  logic                          look_valid_q;
+  line_pixel_t                   look_q;
+  logic                          look_bad;
+  logic                          look_move;
+
+  // Read data is valid only in the cycle after the read, so the word of a waiting lookahead
+  // pixel is read again in every cycle until the pixel moves on.
+  assign handshake = in_valid_i && in_ready_o;
+  assign map_read = in_valid_i || !in_ready_o;
+  assign map_read_epoch = in_ready_o ? in_data_i.tag.epoch : look_q.tag.epoch;
+  assign map_read_copy = select_i[map_read_epoch].bad;
+  assign map_read_addr = in_ready_o ? in_data_i.tag.index[PIX_W-1:BIT_W] :
+      look_q.tag.index[PIX_W-1:BIT_W];
   assign map_write = table_write_valid_i && table_write_i.table_id == TABLE_BAD;
   assign map_write_addr = table_write_i.addr[WORD_ADDR_W-1:0];
 
@@ -68,14 +81,6 @@ module pmd_badpix
       .wdata_i(table_write_i.data[MAP_WORD_W-1:0])
   );
 
-  // LOOKAHEAD
-  // The map word of the lookahead pixel stays on the RAM output until the next
-  // input handshake, which is also the cycle this pixel moves on.
-  logic        look_valid_q;
-  line_pixel_t look_q;
-  logic        look_bad;
-  logic        look_move;
-
   assign look_bad = map_rdata[look_q.tag.index[BIT_W-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,7 +92,7 @@ module pmd_badpix
   end
 
   always_ff @(posedge clk_i) begin
-    if (map_read) begin
+    if (handshake) begin
       look_q <= in_data_i;
     end
   end

@@ -137,7 +137,7 @@ module pmd_log_norm
 
   // LOG DATAPATH
   logic              next_valid;
-  // Only the kind, bin and pixel of the look-ahead slot are used.
+  // Only the kind and pixel of the look-ahead slot are used.
   // verilator lint_off UNUSEDSIGNAL
   slot_t             next_slot;
   // verilator lint_on UNUSEDSIGNAL
@@ -172,9 +172,12 @@ module pmd_log_norm
   assign advance  = !(log_bin && log_last && out_valid_o && !out_ready_i);
 
   // AIR REFERENCES
-  // The entry is read one cycle before bin 0 of its pixel leaves the log datapath
-  // and the RAM holds it until the next read.
+  // Read data is valid only in the cycle after the read, so the entry is read again for every
+  // bin, one cycle before the bin leaves the log datapath. The read follows the slot that the log
+  // output holds in the next cycle, which is the look-ahead slot unless the pipeline holds.
   logic                         air_read;
+  logic [ PIX_W-1:0]            air_read_index;
+  logic                         air_read_epoch;
   logic                         air_read_copy;
   logic                         air_copy_q;
   logic [COPIES-1:0]            air_write_hit;
@@ -183,8 +186,10 @@ module pmd_log_norm
   logic [  BINS-1:0][  X_W-1:0] air_entry;
   logic [ PIX_W-1:0]            air_write_addr;
 
-  assign air_read = advance && next_valid && next_slot.kind == SLOT_BIN && next_slot.bin == '0;
-  assign air_read_copy = select_i[next_slot.pixel.epoch].air;
+  assign air_read = advance ? next_valid && next_slot.kind == SLOT_BIN : log_bin;
+  assign air_read_index = advance ? next_slot.pixel.index : log_slot.pixel.index;
+  assign air_read_epoch = advance ? next_slot.pixel.epoch : log_slot.pixel.epoch;
+  assign air_read_copy = select_i[air_read_epoch].air;
   assign air_write_addr = table_write_i.addr[PIX_W-1:0];
 
   for (genvar c = 0; c < COPIES; c++) begin : g_air_copy
@@ -199,7 +204,7 @@ module pmd_log_norm
         .clk_i  (clk_i),
         .en_i   (air_write_hit[c] || air_read_hit[c]),
         .we_i   (air_write_hit[c]),
-        .addr_i (air_write_hit[c] ? air_write_addr : next_slot.pixel.index),
+        .addr_i (air_write_hit[c] ? air_write_addr : air_read_index),
         .wdata_i(table_write_i.data[AIR_W-1:0]),
         .rdata_o(air_rdata[c])
     );
@@ -303,9 +308,11 @@ module pmd_log_norm
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(air_write_hit & air_read_hit)))
   else $error("air table write hit the copy being read");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   air_read |=> log_bin && log_slot.bin == '0)
-  else $error("air entry read out of step with bin 0");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) air_read |=> log_bin)
+  else $error("air entry read out of step with its bin");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_bin |-> $past(air_read))
+  else $error("bin left the log datapath without its air entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
   else $error("handshake unknown");

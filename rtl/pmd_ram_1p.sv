@@ -78,7 +78,6 @@ module pmd_ram_1p #(
 
     logic [MACRO_ADDR_W-1:0]                                   macro_addr;
     logic [       ROW_W-1:0]                                   row;
-    logic [       ROW_W-1:0]                                   read_row_q;
     logic [     COLUMNS-1:0][MACRO_WIDTH-1:0]                  macro_wdata;
     // verilator lint_off UNUSEDSIGNAL
     // Columns past WIDTH in the last macro are never read.
@@ -89,14 +88,20 @@ module pmd_ram_1p #(
     assign row         = (ROWS > 1) ? ROW_W'(addr_i >> MACRO_ADDR_W) : '0;
     assign macro_wdata = SPAN_W'(wdata_i);
 
-    // the output mux follows the row of the last read, so read data holds like the array
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
+    // READ SELECT
+    // Macro read data is valid only in the cycle after the read, so the row is kept for that
+    // cycle alone.
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
         read_row_q <= row;
       end
-    end
 
-    assign rdata_o = WIDTH'(macro_rdata[read_row_q]);
+      assign rdata_o = WIDTH'(macro_rdata[read_row_q]);
+    end else begin : g_one_row
+      assign rdata_o = WIDTH'(macro_rdata[0]);
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic select;
@@ -153,7 +158,6 @@ module pmd_ram_1p #(
       end
     end
 
-    // read data holds until the next read
     always_ff @(posedge clk_i) begin
       if (en_i && !we_i) begin
         rdata_o <= mem[addr_i];

@@ -102,10 +102,7 @@ module pmd_ram_1r1w #(
     logic [              MACRO_ADDR_W-1:0]                                   write_line;
     logic [                     ROW_W-1:0]                                   read_row;
     logic [                     ROW_W-1:0]                                   write_row;
-    logic [                     ROW_W-1:0]                                   read_row_q;
-    logic [                LANE_SEL_W-1:0]                                   read_lane;
     logic [                LANE_SEL_W-1:0]                                   write_lane;
-    logic [                LANE_SEL_W-1:0]                                   read_lane_q;
     logic [                   COLUMNS-1:0][MACRO_WIDTH-1:0]                  macro_wdata;
     logic [                   COLUMNS-1:0][MACRO_WIDTH-1:0]                  macro_wmask;
     logic [                      PACK-1:0][      WIDTH-1:0]                  lane_wmask;
@@ -124,7 +121,6 @@ module pmd_ram_1r1w #(
     assign write_line = MACRO_ADDR_W'(write_word);
     assign read_row   = (ROWS > 1) ? ROW_W'(read_word >> MACRO_ADDR_W) : '0;
     assign write_row  = (ROWS > 1) ? ROW_W'(write_word >> MACRO_ADDR_W) : '0;
-    assign read_lane  = (PACK > 1) ? LANE_SEL_W'(raddr_i) : '0;
     assign write_lane = (PACK > 1) ? LANE_SEL_W'(waddr_i) : '0;
 
     // WRITE LANES
@@ -138,15 +134,31 @@ module pmd_ram_1r1w #(
     assign macro_wmask = SPAN_W'(lane_wmask);
 
     // READ SELECT
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q  <= read_row;
-        read_lane_q <= read_lane;
+    // Macro read data is valid only in the cycle after the read, so the row and lane are kept for
+    // that cycle alone.
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        read_row_q <= read_row;
       end
+
+      assign lane_rdata = PACKED_W'(macro_rdata[read_row_q]);
+    end else begin : g_one_row
+      assign lane_rdata = PACKED_W'(macro_rdata[0]);
     end
 
-    assign lane_rdata = PACKED_W'(macro_rdata[read_row_q]);
-    assign rdata_o    = lane_rdata[read_lane_q];
+    if (PACK > 1) begin : g_lanes
+      logic [LANE_SEL_W-1:0] read_lane_q;
+
+      always_ff @(posedge clk_i) begin
+        read_lane_q <= LANE_SEL_W'(raddr_i);
+      end
+
+      assign rdata_o = lane_rdata[read_lane_q];
+    end else begin : g_one_lane
+      assign rdata_o = lane_rdata[0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic read_select;

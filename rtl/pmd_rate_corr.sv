@@ -66,6 +66,7 @@ module pmd_rate_corr
 
   // SCHEDULE STATE
   logic       [     PHASE_W-1:0] phase_q;
+  logic       [     PHASE_W-1:0] slot;  // phase of the next cycle unless stalled
   logic                          current_q;  // context whose M1 opens this period
   logic       [             1:0] live_q;  // context still has products to issue
   logic                          stall;
@@ -86,7 +87,6 @@ module pmd_rate_corr
   logic       [     TOTAL_W-1:0] total_q;
   logic       [RATE_SHIFT_W-1:0] shift_q;
   logic                          copy_q;
-  logic       [   SEGMENT_W-1:0] segment_q;
   logic       [      FRAC_W-1:0] dxf_q;
 
   assign next_context = !current_q;
@@ -133,8 +133,7 @@ module pmd_rate_corr
 
   always_ff @(posedge clk_i) begin
     if (phase_q == HANDSHAKE_PHASE + 1'b1 && !stall) begin
-      segment_q <= segment_d;
-      dxf_q     <= beyond_table ? end_fraction : shifted[FRAC_W-1:0];
+      dxf_q <= beyond_table ? end_fraction : shifted[FRAC_W-1:0];
     end
   end
 
@@ -148,6 +147,7 @@ module pmd_rate_corr
   localparam int unsigned RATE_DEPTH = 1 << RATE_ADDR_W;
 
   logic                   table_hit;
+  logic [    PHASE_W-1:0] read_phase;
   logic                   rate_read;
   logic                   rate_read_high;
   logic [RATE_ADDR_W-1:0] rate_read_addr;
@@ -159,11 +159,15 @@ module pmd_rate_corr
   assign rate_write_addr = {table_write_i.copy, table_write_i.addr[SEGMENT_W:0]};
   assign rate_write_data = {table_write_i.data[32+:COEF_W], table_write_i.data[0+:COEF_W]};
 
-  // The g2 word is read as the segment loads, for M1 in the next cycle, and the {g1, g0} word
-  // in that cycle. It then stays on the RAM output until the next pixel's segment loads.
-  assign rate_read_high = (phase_q == HANDSHAKE_PHASE + 1'b1);
-  assign rate_read = (rate_read_high || phase_q == PHASE_LAST) && live_q[next_context] && !stall;
-  assign rate_read_addr = rate_read_high ? {copy_q, segment_d, 1'b1} : {copy_q, segment_q, 1'b0};
+  // Read data is valid only in the cycle after the read, so each cycle reads the word that the
+  // next one takes (g2 for M1, {g1, g0} for the addends of phases 0 and 2), again while stalled.
+  // The segment comes straight from total_q, which holds until the next handshake. copy_q is
+  // the copy of the newest pixel, which is live whenever any pixel is, so no read meets a
+  // loader write.
+  assign read_phase = stall ? phase_q : slot;
+  assign rate_read_high = (read_phase == PHASE_LAST);
+  assign rate_read = (rate_read_high || read_phase == 0 || read_phase == 2) && (live_q != '0);
+  assign rate_read_addr = {copy_q, segment_d, rate_read_high};
 
   pmd_ram_1r1w #(
       .DEPTH(RATE_DEPTH),
@@ -187,12 +191,11 @@ module pmd_rate_corr
       rate_read_data[0+:COEF_W];
 
   // OPERAND SELECT
-  logic     [PHASE_W-1:0] slot;
-  op_kind_e               load_kind;
-  logic                   load_context;
-  logic     [  BIN_W-1:0] load_bin;
-  logic                   load_first_bin;
-  logic                   load_live;
+  op_kind_e             load_kind;
+  logic                 load_context;
+  logic     [BIN_W-1:0] load_bin;
+  logic                 load_first_bin;
+  logic                 load_live;
 
   assign slot = (phase_q == PHASE_LAST) ? '0 : phase_q + 1'b1;
 

@@ -18,6 +18,12 @@ module fakeram7_256x32 (
         rd_out <= mem[addr_in];
       end
     end
+`ifdef PMD_MACRO_READ_X
+    // unknown outside the cycle after a read, as in the platform's own models
+    if (ce_in !== 1'b1 || we_in !== 1'b0) begin
+      rd_out <= 'x;
+    end
+`endif
   end
 
 endmodule

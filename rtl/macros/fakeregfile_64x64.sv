@@ -23,6 +23,12 @@ module fakeregfile_64x64 (
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end
+`ifdef PMD_MACRO_READ_X
+    // unknown outside the cycle after a read, as in the platform's own models
+    if (ren_in !== 1'b1) begin
+      rdata_out <= 'x;
+    end
+`endif
   end
 
 endmodule

@@ -12,6 +12,12 @@ module ram_wrapper_check #(
 
   localparam int unsigned ADDR_W = pmd_pkg::clog2_min1(DEPTH);
   localparam int unsigned ACCESSES = 4000;
+`ifdef PMD_MACRO_READ_X
+  // macros from 4,097 bits, whose models drive x outside the cycle after a read
+  localparam bit READ_X = DEPTH * WIDTH > 4096;
+`else
+  localparam bit READ_X = 1'b0;
+`endif
 
   logic              en;
   logic              we;
@@ -30,6 +36,7 @@ module ram_wrapper_check #(
   logic [ WIDTH-1:0] dual_want;
   logic              single_read;
   logic              dual_read;
+  int                idle_checks;
 
   pmd_ram_1p #(
       .DEPTH(DEPTH),
@@ -63,6 +70,7 @@ module ram_wrapper_check #(
   initial begin
     errors = 0;
     reads = 0;
+    idle_checks = 0;
     done = 1'b0;
     single_read = 1'b0;
     dual_read = 1'b0;
@@ -91,7 +99,7 @@ module ram_wrapper_check #(
       dual_ref[i] = wdata2;
     end
 
-    // random traffic; read data must hold until the next read
+    // random traffic; read data counts only in the cycle after its read
     for (int unsigned n = 0; n < ACCESSES; n++) begin
       @(negedge clk);
       if (single_read && rdata !== single_want) begin
@@ -102,15 +110,32 @@ module ram_wrapper_check #(
         errors++;
         $display("pmd_ram_1r1w %0dx%0d: got %h want %h", DEPTH, WIDTH, rdata2, dual_want);
       end
+
+      // the x of an idle macro must reach the wrapper output
+      if (READ_X && !single_read) begin
+        idle_checks++;
+        if (rdata !== 'x) begin
+          errors++;
+          $display("pmd_ram_1p %0dx%0d: %h without a read", DEPTH, WIDTH, rdata);
+        end
+      end
+      if (READ_X && !dual_read) begin
+        idle_checks++;
+        if (rdata2 !== 'x) begin
+          errors++;
+          $display("pmd_ram_1r1w %0dx%0d: %h without a read", DEPTH, WIDTH, rdata2);
+        end
+      end
+
       en = ($urandom % 4) != 0;
       we = ($urandom % 3) == 0;
       addr = ADDR_W'($urandom % DEPTH);
       wdata = random_word();
+      single_read = en && !we;
       if (en && we) begin
         single_ref[addr] = wdata;
       end else if (en) begin
         single_want = single_ref[addr];
-        single_read = 1'b1;
         reads++;
       end
       re = ($urandom % 3) != 0;
@@ -121,9 +146,9 @@ module ram_wrapper_check #(
       if (re && we2 && raddr == waddr) begin
         we2 = 1'b0;
       end
+      dual_read = re;
       if (re) begin
         dual_want = dual_ref[raddr];
-        dual_read = 1'b1;
         reads++;
       end
       if (we2) begin
@@ -131,9 +156,13 @@ module ram_wrapper_check #(
       end
     end
     @(negedge clk);
-    en   = 1'b0;
-    re   = 1'b0;
-    we2  = 1'b0;
+    en  = 1'b0;
+    re  = 1'b0;
+    we2 = 1'b0;
+    if (READ_X && idle_checks == 0) begin
+      errors++;
+      $display("%0dx%0d: no cycle without a read was checked", DEPTH, WIDTH);
+    end
     done = 1'b1;
   end
 

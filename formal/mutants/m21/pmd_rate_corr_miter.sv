@@ -144,7 +144,6 @@ module pmd_rate_corr_miter
     `PMD_CORRESPOND(gold.total_q == mutant.total_q)
     `PMD_CORRESPOND(gold.shift_q == mutant.shift_q)
     `PMD_CORRESPOND(gold.copy_q == mutant.copy_q)
-    `PMD_CORRESPOND(gold.segment_q == mutant.segment_q)
     `PMD_CORRESPOND(gold.dxf_q == mutant.dxf_q)
     `PMD_CORRESPOND(gold.rate_read_data == mutant.rate_read_data)
     `PMD_CORRESPOND(gold.operand_a_q == mutant.operand_a_q)
