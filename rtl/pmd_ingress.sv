@@ -427,6 +427,109 @@ module pmd_ingress
       s_axis_tvalid_i && s_axis_tready_o && !s_axis_tuser_i |->
       pixel_admit || cut_take || orphan_take || flux_take)
   else $error("pixel beat accepted but not used");
+
+  // VIEW ACCOUNTING
+  // These counters follow each view from its header apart from the view registers above.
+  logic                  record_owed;
+  logic [       PIX_W:0] view_pixels;
+  logic [       PIX_W:0] view_emitted;
+  logic [RECEIVED_W-1:0] view_beats;  // kept and cut beats
+  logic                  pixel_stalled;
+  logic                  link_pixel;
+  logic                  beat_kept;
+  logic                  pixel_offered;
+
+  assign link_pixel = s_axis_tvalid_i && s_axis_tready_o && !s_axis_tuser_i;
+  assign beat_kept = view_open_q && !flux_wait_q && !closing_q &&
+      (32'(view_beats) < 32'(view_pixels));
+  assign pixel_offered = pix_valid_o && !pixel_stalled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_owed   <= 1'b0;
+      view_pixels   <= '0;
+      view_emitted  <= '0;
+      view_beats    <= '0;
+      pixel_stalled <= 1'b0;
+    end else begin
+      if (rec_push) begin
+        record_owed <= 1'b0;
+      end
+      if (emit) begin
+        view_emitted <= view_emitted + 1'b1;
+      end
+      if (link_pixel && view_open_q && !flux_wait_q && !closing_q && (view_beats != '1)) begin
+        view_beats <= view_beats + 1'b1;
+      end
+      if (header_accept) begin
+        record_owed  <= 1'b1;
+        view_pixels  <= pixels_per_view_i;
+        view_emitted <= '0;
+        view_beats   <= '0;
+      end
+      pixel_stalled <= pix_valid_o && !pix_ready_i;
+    end
+  end
+
+  record_follows_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> record_owed)
+  else $error("view record without a header");
+
+  header_follows_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_accept && record_owed |-> rec_push)
+  else $error("header accepted before the record of the view before it");
+
+  emission_within_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> record_owed && !flux_wait_q && (view_emitted < view_pixels))
+  else $error("pixel or pad emitted outside an open view or beyond its count");
+
+  pixel_offered_in_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pixel_offered |-> record_owed)
+  else $error("pixel offered after its view was closed");
+
+  record_after_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> view_emitted == view_pixels)
+  else $error("view record after %0d of %0d pixels", $sampled(view_emitted), $sampled(view_pixels));
+
+  kept_beat_emitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_pixel && beat_kept |=> pixel_offered && !pix_data_o.tag.flags[FLAG_PADDED] &&
+      (pix_data_o.count == $past(
+      s_axis_tdata_i
+  )))
+  else $error("pixel beat of the view not emitted as taken");
+
+  dropped_beat_not_emitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_pixel && !beat_kept |=> !pixel_offered || pix_data_o.tag.flags[FLAG_PADDED])
+  else $error("cut, orphan or flux beat emitted as a pixel");
+
+  dropped_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tvalid_i && !s_axis_tuser_i && admit_i && !beat_kept |-> s_axis_tready_o)
+  else $error("cut, orphan or flux beat held on the link");
+
+  pixel_in_view_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> (32'(pix_data_d.tag.index) == 32'(view_emitted)) &&
+      (pix_data_d.tag.view_first == (view_emitted == '0)) &&
+      (pix_data_d.tag.view_last == (view_emitted + 1'b1 == view_pixels)))
+  else $error("pixel %0d of its view tagged out of order", $sampled(view_emitted));
+
+  record_counts_own_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> rec_d.received == view_beats)
+  else $error("record counts %0d of %0d beats", $sampled(rec_d.received), $sampled(view_beats));
+
+  ready_only_when_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tready_o |-> s_axis_tvalid_i && admit_i)
+  else $error("input ready without a beat or with the ingress disabled");
+
+  header_held_by_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tvalid_i && s_axis_tuser_i && hold_header_i |-> !s_axis_tready_o)
+  else $error("header accepted during a header hold");
 `endif
 
 endmodule
