@@ -381,8 +381,11 @@ When a view closes, its record is pushed into a four-entry FIFO towards the
 output. The record holds the view number, the received count and the summary
 bits TRUNCATED, OVERLONG, SEQ_GAP, FLUX_FAULT and NEW_CALIBRATION. The received
 count is the number of pixel beats accepted in the view, cut beats included,
-saturated at 0xFFFF. A close, by header or by timeout, waits until the FIFO
-has room.
+saturated at 0xFFFF. A header that would close a view is held until the FIFO has
+room. A timeout close takes effect when the timeout expires, and only the push
+of the view's record, after any pads, waits for room. A pixel beat that arrives
+during those pads or that wait finds no view open and is an orphan, not a cut
+beat.
 
 TRUNCATED and OVERLONG events and TRUNC_COUNT are raised at the close.
 
@@ -860,12 +863,12 @@ Counters wrap at 2^32.
      - RO
      - 0
      - minimum of material m over the last view's non-padded pixels,
-       sign-extended, 0x00007FFF when there is none
+       sign-extended, 0x00007FFF when that view had none
    * - 0x360 + 4m
      - STAT_MAX[m]
      - RO
      - 0
-     - maximum likewise, 0xFFFF8000 when there is none
+     - maximum likewise, 0xFFFF8000 when that view had none
 
 The per-view accumulators run over the pixel beats sent on ``m_axis``. On each
 trailer handshake they are copied to the STAT registers, together with the
@@ -1156,6 +1159,13 @@ Concurrent requests
      - Held (LOAD_STATUS.BUSY) until the list has ended, the commit has
        taken effect and the previous epoch has drained. Repeated STARTs merge
        into one request.
+   * - START near the capture of a held START.
+     - A START that takes effect at an edge before the one where the last of
+       the three conditions above is met merges with the held one. The
+       previous epoch has drained at the edge of its last pixel's output
+       handshake. A START written after the held list's first descriptor read
+       is issued (or, for an empty list, after its LOAD_DONE) is a new request
+       that runs after it. For a START in between, either outcome is allowed.
    * - A COEF descriptor names a group that the active map references.
      - LIVE error, the list aborts before the group is written and nothing is
        committed. Use a quiesced list to reload such groups.
@@ -1195,6 +1205,45 @@ Concurrent requests
    * - An APB access in the first cycle after reset.
      - Completes normally with its one wait state, and a read returns reset
        values.
+   * - LOAD_DONE and a header accepted in the same cycle.
+     - The header takes the old set. The commit waits for the next header or
+       for the end of that view.
+   * - The verify pass of a quiesced list ends as a header is accepted.
+     - The header is taken under the current epoch, and the write pass waits
+       for its view to end.
+   * - LOST while a header waits in the hold.
+     - STATUS.CALIBRATED clears at the edge where the hold drops, so the
+       header is not accepted until a new set has been committed.
+   * - CTRL.ENABLE cleared while a short view is padded.
+     - The pads are finished, and the next header waits for ENABLE.
+   * - VIEW_CLOSE_TIMEOUT written below the running idle count.
+     - The view closes at the end of the next cycle with TVALID low.
+   * - A header while the last pixel of the previous view is still stalled
+       inside the block (output backpressure).
+     - The header can be held with TREADY low for longer. It is then
+       accepted as usual, and only the timing of TREADY changes.
+   * - Recovery after LOST.
+     - A normal list cannot reload the groups of the active map (LIVE), so a
+       quiesced list or a list with a new MAP is needed.
+   * - A LOAD_CTRL write that sets START.
+     - The same write sets QUIESCE, which then applies to the list that it
+       requests.
+   * - A write with some PSTRB bits clear.
+     - START and the IRQ_STATUS bits act only when their byte is strobed. A
+       write with PSTRB 0 to a writable register changes nothing and returns
+       no error.
+   * - A trailer handshake while software reads the STAT registers.
+     - Every STAT register changes at the same handshake. Software that needs
+       the figures of one view reads STAT_VIEW before and after the others
+       and repeats if it changed. Until the first trailer after reset, every
+       STAT register reads its reset value of 0.
+   * - Reset asserted during an APB access.
+     - The access has no effect. If the master holds it through the release,
+       it completes after the release with its one wait state, and a write
+       takes effect then.
+   * - PRDATA and PSLVERR in a cycle that completes no access (idle, setup
+       phase or wait state).
+     - Both are 0.
 
 Commit protocol model
 ---------------------

@@ -460,9 +460,10 @@ def test_commit_at_header_and_new_calibration():
     assert model.request
     model.commit_observed()
     send_view(model, cal, 2, 2, rng)  # the header applies the commit
-    assert not model.request and model.pending is not None  # the held list ran at the commit
+    assert model.request and model.pending is None  # view 1 has not drained yet
     send_view(model, cal, 3, 0, rng)
     beats = drain(model)
+    assert not model.request and model.pending is not None  # captured after the drain
     assert trailer_fields(beats[2])[2] & 0x01  # view 1: padded, old set
     assert all(flags_of(b) & (1 << FLAG_RANGE) for b in beats[3:5])
     assert trailer_fields(beats[5])[2] >> 4 & 1  # view 2 carries NEW_CALIBRATION
@@ -478,12 +479,49 @@ def test_commit_after_last_pixel_and_after_timeout():
     model.commit_observed()
     assert model.epoch != epoch
     # a short view closed by the timeout lets a deferred commit apply
+    drain(model)
     send_view(model, cal, 2, 1, rng)
     assert run(model, cal, builder) == (0, 0)
     model.commit_observed()
     assert model.commit_deferred
     model.stream_idle(0x10000)
     assert not model.commit_deferred and model.epoch == epoch
+
+
+def test_held_start_waits_for_drain():
+    model, memory, cal = calibrated_model(ppv=4)
+    send_view(model, cal, 1, 4, np.random.default_rng(4))  # output stalled: all four in flight
+    lists = len(model.lists)
+    builder = ListBuilder(memory, DESC + 0x400, DATA)
+    assert run(model, cal, builder) == (0, 0)  # list A, commit pending
+    model.apb_write(LOAD_CTRL, 1)  # list B, held behind the commit
+    model.commit_observed()
+    assert model.request and model.pending is None  # B held until view 1 drains
+
+    # C merges into B, which is captured once the last pixel of view 1 has left
+    model.apb_write(LOAD_CTRL, 1)
+    beats = list(model.expected)
+    for beat in beats[:-1]:
+        model.check_output(beat.tdata, beat.tlast)
+    assert model.request and len(model.lists) == lists + 1
+    model.check_output(beats[-1].tdata, beats[-1].tlast)
+    assert not model.request and len(model.lists) == lists + 2
+    model.commit_observed()
+    with pytest.raises(ModelError):
+        model.commit_observed()
+
+
+def test_start_after_commit_held_until_drain():
+    model, memory, cal = calibrated_model(ppv=2)
+    send_view(model, cal, 1, 2, np.random.default_rng(6))
+    builder = ListBuilder(memory, DESC + 0x400, DATA)
+    assert run(model, cal, builder) == (0, 0)
+    model.commit_observed()
+    lists = len(model.lists)
+    model.apb_write(LOAD_CTRL, 1)  # old epoch still in flight
+    assert model.request and len(model.lists) == lists
+    drain(model)
+    assert not model.request and len(model.lists) == lists + 1 and model.pending is not None
 
 
 def test_input_blocked_before_calibration():

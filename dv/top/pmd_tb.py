@@ -142,6 +142,7 @@ class Testbench:
         self.sent_beats = 0
         self.header_cycles = []
         self.trailer_cycles = []
+        self.pixel_cycles = []
         self.in_reset = True
         self.reset_release_samples = 0
         self.last_irq = 0
@@ -156,6 +157,9 @@ class Testbench:
         self.deferred_errors = []
         self.read_checks = collections.deque()
         self.apb_access = None
+        self.write_log = []  # (cycle, address, data) of every completed write
+        self.read_bursts = []  # (cycle, address) of every AR handshake
+        self.hold_events = False  # keeps events from the model until the test releases them
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -195,7 +199,8 @@ class Testbench:
             await edge
             self.cycle += 1
             self._sample(dut)
-            self._process(self.cycle - EVENT_LAG)
+            if not self.hold_events:
+                self._process(self.cycle - EVENT_LAG)
 
     def _sample(self, dut):
         cycle = self.cycle
@@ -257,6 +262,8 @@ class Testbench:
                 self.output_beats += 1
                 if tlast:
                     self.trailer_cycles.append(cycle)
+                else:
+                    self.pixel_cycles.append(cycle)
                 self.previous_output = None
             else:
                 self.previous_output = (tdata, tlast)
@@ -267,6 +274,7 @@ class Testbench:
 
         if write is not None:
             events.append((cycle, "write", write))
+            self.write_log.append((cycle, write[0], write[1]))
 
     def _sample_apb(self, dut, cycle):
         """Track one APB access; returns a completed write for the event list, else None.
@@ -335,6 +343,7 @@ class Testbench:
             if (address % 4096) + 8 * (length + 1) > 4096:
                 raise TestbenchError(f"AR burst at 0x{address:x} ARLEN {length} crosses 4 KB")
             if dut.m_axi_arready.value:
+                self.read_bursts.append((cycle, address))
                 self.outstanding_reads += 1
                 self.previous_ar = None
                 if self.outstanding_reads > 4:

@@ -5,9 +5,10 @@ from cocotb.triggers import RisingEdge
 
 import calibration as cal
 from calibration import AIR, BAD, COEF, RATE, Descriptor
-from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, IRQ_STATUS, LOAD_BUSY, LOAD_PENDING, LOAD_STATUS,
-                    STATUS, STATUS_CALIBRATED, VIEW_CLOSE_TIMEOUT, Stream, Testbench,
-                    TestbenchError)
+from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT,
+                    EVENT_LAG, IRQ_LOAD_DONE, IRQ_STATUS, LOAD_BUSY, LOAD_CTRL, LOAD_PENDING,
+                    LOAD_START, LOAD_STATUS, PIXELS_PER_VIEW, STATUS, STATUS_CALIBRATED,
+                    VIEW_CLOSE_TIMEOUT, Stream, Testbench, TestbenchError)
 from test_loader import ERR_INCOMPLETE, ERR_LIVE, ready, spread_groups, views_until
 
 STATUS_VIEW_ACTIVE = 1 << 2
@@ -471,4 +472,228 @@ async def test_quiesce_reload_all_groups(dut):
         assert error_fields(status) == (0, 0)
         await tb.check_registers([ACTIVE_DEGREE, STATUS])
     stream.view(256)
+    await tb.finish()
+
+
+# START MERGING
+async def select_list(tb, base, count=1):
+    await tb.write(DESC_BASE_LO, base & 0xFFFFFFFF)
+    await tb.write(DESC_BASE_HI, base >> 32)
+    await tb.write(DESC_COUNT, count)
+
+
+def list_reads(tb, base, after):
+    """Cycles of the reads of a list's first descriptor after a cycle, one a list run."""
+    return [cycle for cycle, address in tb.read_bursts if address == base and cycle > after]
+
+
+async def wait_list_read(tb, base, after, limit=20_000):
+    for _ in range(limit):
+        if list_reads(tb, base, after):
+            return list_reads(tb, base, after)[0]
+        await RisingEdge(tb.dut.clk_i)
+    raise TestbenchError(f"no read of the list at 0x{base:x} within {limit} cycles")
+
+
+async def starts(tb, gaps):
+    for gap in gaps:
+        if gap:
+            await tb.cycles(gap)
+        await tb.write(LOAD_CTRL, LOAD_START)
+
+
+async def settle(tb):
+    """Let the model catch up, compare LOAD_STATUS and IRQ_STATUS, and clear LOAD_DONE."""
+    await tb.wait_list_end()
+    await tb.read(IRQ_STATUS)
+    await tb.write(IRQ_STATUS, IRQ_LOAD_DONE)
+    await tb.cycles(EVENT_LAG + 2)
+    tb.flush_events()
+
+
+def last_write(tb, address):
+    return next(cycle for cycle, written, _ in reversed(tb.write_log) if written == address)
+
+
+def check_runs(tb, round_name, bases, after, lists_before, commits_before, expected):
+    runs = sum(len(list_reads(tb, base, after)) for base in bases)
+    model_runs = len(tb.model.lists) - lists_before
+    commits = tb.commits_seen - commits_before
+    tb.log.info("%s: %d lists read, model %d, %d commits", round_name, runs, model_runs, commits)
+    assert model_runs == expected, f"{round_name}: the model ran {model_runs} lists, not {expected}"
+    assert runs == expected, f"{round_name}: {runs} lists read on AXI, model {expected}"
+    assert commits == expected, f"{round_name}: {commits} commits, model {expected}"
+    assert not tb.model.request and tb.model.pending is None
+
+
+def report_before(tb, start_cycle, drain_cycle):
+    """Report a START that the block merged before the drain, where the model captures."""
+    events = tb.events
+    write = next(event for event in events if event[0] == start_cycle and event[1] == "write"
+                 and event[2][0] == LOAD_CTRL)
+    events.remove(write)
+    index = next(i for i, event in enumerate(events) if event[0] == drain_cycle and event[1] == "out")
+    events.insert(index, (drain_cycle, "write", write[2]))
+
+
+@cocotb.test()
+async def test_start_merge_while_held(dut):
+    """Further STARTs while one is held (list running, commit pending, old epoch draining) merge."""
+    ppv = 64
+    tb, calibration, stream = await ready(dut, seed=75, ppv=ppv, timeout=5000)
+    header_beats = 2 if tb.two_beat_header else 1
+    air_list = tb.place_list([shifted_air(tb, calibration, 100)])
+    rate_list = tb.place_list([Descriptor(RATE, calibration.images()[RATE])])
+    stream.view(ppv)
+    await tb.drain()
+
+    # held while a list runs
+    after = tb.cycle
+    lists, commits = len(tb.model.lists), tb.commits_seen
+    await select_list(tb, air_list)
+    await tb.write(LOAD_CTRL, LOAD_START)
+    await wait_list_read(tb, air_list, after)
+    await select_list(tb, rate_list)
+    await starts(tb, (0, 0, 3, 25, 200))
+    status = await tb.read(LOAD_STATUS, check=False)
+    assert status & LOAD_BUSY and tb.commits_seen == commits, "the AIR list ended too early"
+    await settle(tb)
+    check_runs(tb, "list running", (air_list, rate_list), after, lists, commits, 2)
+
+    # held while a commit waits for the view to end
+    pixels = stream.pixels(ppv)
+    stream.view(ppv, pixels=pixels[:ppv // 2])
+    await tb.wait_input_sent()
+    after = tb.cycle
+    lists, commits = len(tb.model.lists), tb.commits_seen
+    await tb.write(LOAD_CTRL, LOAD_START)
+    await wait_status(tb, LOAD_STATUS, LOAD_PENDING)
+    await starts(tb, (0, 9, 120, 0))
+    await tb.cycles(500)
+    assert tb.commits_seen == commits, "commit taken while the view was active"
+    assert len(list_reads(tb, rate_list, after)) == 1, "a START while the commit was pending ran"
+    for counts in pixels[ppv // 2:]:
+        tb.send_beat(tb.pixel_word(counts), 0)
+    await settle(tb)
+    check_runs(tb, "commit pending", (rate_list,), after, lists, commits, 2)
+
+    # held while the old epoch drains behind a stalled output
+    short = 8
+    await tb.write(PIXELS_PER_VIEW, short)
+    tb.sink.pause = True
+    accepted = tb.input_beats + header_beats + short
+    stream.view(short)
+    while tb.input_beats < accepted:
+        await RisingEdge(dut.clk_i)
+    after = tb.cycle
+    lists, commits = len(tb.model.lists), tb.commits_seen
+    await tb.write(LOAD_CTRL, LOAD_START)
+    await tb.wait_commit(commits, limit=20_000)
+    await starts(tb, (0, 0, 15, 300))
+    await tb.cycles(200)
+    assert len(list_reads(tb, rate_list, after)) == 1, "a START ran before the old epoch drained"
+    tb.sink.pause = False
+    await settle(tb)
+    check_runs(tb, "old epoch in flight", (rate_list,), after, lists, commits, 2)
+
+    for _ in range(2):
+        stream.view(short)
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_start_merge_at_capture(dut):
+    """List B is held until the old epoch drains; START C is swept across B's capture.
+
+    The last pixel of the old epoch leaves when the stalled output is released. C merges into
+    B when its write takes effect at an edge before that one and is a list of its own when it
+    completes after B's first descriptor read. In between the capture instant is not specified,
+    so either outcome is accepted there, and the model, which captures at the drain, is told
+    when the block merged.
+    """
+    ppv = 8
+    tb, calibration, stream = await ready(dut, seed=76, ppv=ppv, timeout=3000)
+    header_beats = 2 if tb.two_beat_header else 1
+    base = tb.place_list([Descriptor(RATE, calibration.images()[RATE])])
+    await select_list(tb, base)
+    stream.view(ppv)
+    await tb.drain()
+
+    async def release(delay):
+        await tb.cycles(delay)
+        tb.sink.pause = False
+
+    async def start_late(delay):
+        await tb.cycles(delay)
+        called = tb.cycle
+        await tb.write(LOAD_CTRL, LOAD_START)
+        return called
+
+    async def capture_round(delay):
+        """One round; returns the START C and B read offsets from the drain, the lists after A,
+        the drain and write latencies."""
+        tb.sink.pause = True
+        accepted = tb.input_beats + header_beats + ppv
+        pixels_before = len(tb.pixel_cycles)
+        stream.view(ppv)
+        while tb.input_beats < accepted:
+            await RisingEdge(dut.clk_i)
+        round_start = tb.cycle
+        lists, commits = len(tb.model.lists), tb.commits_seen
+
+        await tb.write(LOAD_CTRL, LOAD_START)
+        await wait_list_read(tb, base, round_start)
+        await tb.write(LOAD_CTRL, LOAD_START)
+        await tb.wait_commit(commits, limit=20_000)
+        await tb.cycles(100)
+        start_b = last_write(tb, LOAD_CTRL)
+        assert not list_reads(tb, base, start_b), "B read memory while the old epoch was in flight"
+
+        tb.hold_events = True
+        released = tb.cycle + 20 + max(0, -delay)
+        releaser = cocotb.start_soon(release(20 + max(0, -delay)))
+        starter = cocotb.start_soon(start_late(20 + max(0, delay)))
+        await releaser
+        called = await starter
+        await tb.wait_list_end()
+        await tb.cycles(50)
+        start_c = last_write(tb, LOAD_CTRL)
+
+        drain = tb.pixel_cycles[pixels_before + ppv - 1]
+        reads = list_reads(tb, base, start_b)
+        assert reads and reads[0] > drain, "B read memory before the old epoch drained"
+        runs = len(reads)
+        capture = reads[0]
+        tb.log.info("delay %d: release %d, drain %d, START C %d (called %d), B read %d, %d lists after A",
+                    delay, released, drain, start_c, called, capture, runs)
+        if start_c < drain:
+            assert runs == 1, f"START C at {start_c - drain} cycles from the drain did not merge"
+        elif start_c >= capture:
+            assert runs == 2, f"START C after B's first read ({start_c - capture} cycles) merged"
+        elif runs == 1:
+            report_before(tb, start_c, drain)
+        tb.hold_events = False
+        await settle(tb)
+        check_runs(tb, f"delay {delay}", (base,), round_start, lists, commits, 1 + runs)
+        return start_c - drain, capture - drain, runs, drain - released, start_c - called
+
+    # timing of a round with C well after the capture
+    _, read_lag, runs, drain_lag, write_lag = await capture_round(60)
+    assert runs == 2
+    outcomes = []
+    after_read = False
+    for target in range(-4, read_lag + 5):
+        delay = target + drain_lag - write_lag
+        offset, read_offset, runs, _, _ = await capture_round(delay)
+        outcomes.append((offset, runs))
+        after_read |= offset >= read_offset
+    outcomes.sort()
+    tb.log.info("lists after A by START C offset from the drain: %s", outcomes)
+    offsets = {offset for offset, _ in outcomes}
+    assert {-1, 0} <= offsets and min(offsets) < -1, "the sweep missed the drain edge"
+    assert after_read, "no START C came after B's first read"
+    runs = [runs for _, runs in outcomes]
+    assert runs == sorted(runs), "merge and new list interleave across the sweep"
+
+    stream.view(ppv)
     await tb.finish()

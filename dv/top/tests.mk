@@ -31,7 +31,7 @@ $(eval $(call top_test,lanes4.table_bursts,lanes4,test_sweep,test_lanes4_table_b
 # Commit protocol cases of the protocol model, each on the default build but one
 PROTOCOL_TESTS := reload_air_only first_list_incomplete start_while_pending start_before_drain \
   commit_timeout_pad coef_live_group quiesce_write_after_drain quiesce_header_held \
-  quiesce_pads_short_view quiesce_reload_all_groups
+  quiesce_pads_short_view quiesce_reload_all_groups start_merge_while_held start_merge_at_capture
 $(foreach test,$(PROTOCOL_TESTS),$(eval $(call top_test,protocol.$(test),default,test_protocol,test_$(test),)))
 $(eval $(call top_test,bins2.commit_between_header_beats,bins2,test_protocol,test_commit_between_header_beats,))
 

@@ -44,9 +44,11 @@ view is active, anywhere before the header or timeout that ends it (the model th
 applies it there, and a pixel beat in between is an error).  The idle timeout closes
 a view once ``stream_idle`` has counted VIEW_CLOSE_TIMEOUT cycles, so a beat after
 exactly that many idle cycles finds the view closed.  A list is captured when its
-START is written, or when the commit that held it is observed, so staging registers
-and the memory image must not change between START and the block's first descriptor
-read.
+START is written or, if it is held, once no commit is pending and the last pixel beat
+of the old epoch has been reported to ``check_output``.  A START written while one is
+held merges with it, and one reported after that beat is a new request.  Staging
+registers and the memory image must not change between START and the block's first
+descriptor read.
 
 Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
 PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a

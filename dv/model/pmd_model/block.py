@@ -322,8 +322,16 @@ class Model:
         return run_list(self.cfg, self.tables, self.read, self.resp_error, base, count, params,
                         self.records[self.epoch], self.calibrated, write, check_live, self.addr_w)
 
+    def _old_epoch_in_flight(self):
+        view = self.view
+        if view is not None and view.waiting is not None and view.epoch != self.epoch:
+            return True
+        return any(not beat.tlast and beat.info["epoch"] != self.epoch for beat in self.expected)
+
     def _try_start(self):
         if not self.request or self.pending is not None or self.quiesce is not None:
+            return
+        if self._old_epoch_in_flight():
             return
         self.request = False
         self.list_ended = False
@@ -610,6 +618,7 @@ class Model:
         self._match()
 
     def _match(self):
+        matched = False
         while self.actual and self.expected:
             tdata, tlast = self.actual.popleft()
             beat = self.expected.popleft()
@@ -617,6 +626,11 @@ class Model:
                 self._error(f"output mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
                             f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
             self._account(beat)
+            matched = True
+
+        # a held START is captured once the last pixel of the old epoch has left
+        if matched and self.request:
+            self._try_start()
 
     def _accumulators_restart(self):
         materials = self.cfg.MATERIALS
