@@ -99,6 +99,7 @@ $(eval $(call cocotb_unit,unit.coef_store.lanes4,dv/unit/coef_store,tb_coef_stor
 $(eval $(call cocotb_unit,unit.coef_store.lanes16,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,+define+PMD_LANES=16))
 $(eval $(call cocotb_unit,unit.cal_loader.bins3,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=3 +define+PMD_PIXELS_MAX=1024))
 $(eval $(call cocotb_unit,unit.cal_loader.bins6,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=6 +define+PMD_LANES=16 +define+PMD_MAX_DEGREE=4 +define+PMD_PIXELS_MAX=2048))
+$(eval $(call cocotb_unit,unit.cal_loader.small,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_PIXELS_MAX=256 +define+PMD_GROUPS=8))
 $(eval $(call cocotb_unit,unit.log_norm.bins2,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=2 +define+PMD_PIXELS_MAX=256 +define+PMD_LANES=4))
 $(eval $(call cocotb_unit,unit.log_norm.bins6,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=6))
 
@@ -156,9 +157,11 @@ logcheck:
 
 # SYNTHESIS (outside CI)
 SYNTH_CONSTRAINTS ?= syn/pmd_top.sdc
+PNR_CONFIG ?= syn/config.mk
 synth:
 	@test -f $(SYNTH_CONSTRAINTS) || { echo "$(SYNTH_CONSTRAINTS) is missing"; exit 1; }
 	$(call synth_recipe,$(BUILD)/synth,-f rtl/pmd.f,$(SYNTH_CONSTRAINTS),)
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/coverage
+	rm -rf $(BUILD)/pnr $(BUILD)/eqcheck/pnr

@@ -55,7 +55,7 @@ module pmd_cal_fetch #(
   always_comb begin
     to_boundary = {1'b1, {OFFSET_W{1'b0}}} - {1'b0, offset_q};
     length = BURST_MAX;
-    if (remaining_q < BEAT_W'(BURST_MAX) && remaining_q < BEAT_W'(to_boundary)) begin
+    if (32'(remaining_q) < 32'(BURST_MAX) && 32'(remaining_q) < 32'(to_boundary)) begin
       length = LEN_W'(remaining_q);
     end else if (to_boundary < (OFFSET_W + 1)'(BURST_MAX)) begin
       length = LEN_W'(to_boundary);
@@ -136,6 +136,7 @@ module pmd_cal_fetch #(
   assign m_axi_arvalid_o = arvalid_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   initial begin
     assert (ADDR_W > PAGE_W);
   end
@@ -177,5 +178,6 @@ module pmd_cal_fetch #(
 
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o && !arvalid_q);
+`endif
 
 endmodule
