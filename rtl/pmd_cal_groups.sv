@@ -102,11 +102,13 @@ module pmd_cal_groups
   assign invalid_o = invalid_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_clear_or_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(clear_i && set_i));
 
   a_set_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       set_i && write_i |=> (valid_q & range_q) == range_q);
+`endif
 
 endmodule

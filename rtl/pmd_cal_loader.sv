@@ -642,6 +642,7 @@ module pmd_cal_loader
   assign map_mask_o       = map_mask;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_desc_page_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == S_CHECK |-> desc_page_next_q == desc_page_q + 1'b1);
@@ -678,5 +679,59 @@ module pmd_cal_loader
   a_hold_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_q && (done_q || error_q) |-> hold_request_o);
+
+  // Read bookkeeping: bursts and beats accepted on AR and not yet returned.
+  logic [2:0] bursts_owed_q;
+  logic [6:0] beats_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts_owed_q <= '0;
+      beats_owed_q  <= '0;
+    end else begin
+      bursts_owed_q <= bursts_owed_q + 3'(m_axi_arvalid_o && m_axi_arready_i)
+          - 3'(m_axi_rvalid_i && m_axi_rlast_i);
+      beats_owed_q <= beats_owed_q
+          + ((m_axi_arvalid_o && m_axi_arready_i) ? 7'(m_axi_arlen_o) + 7'd1 : 7'd0)
+          - 7'(m_axi_rvalid_i);
+    end
+  end
+
+  a_four_bursts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(bursts_owed_q) + 32'(m_axi_arvalid_o) <= 32'd4);
+
+  a_beat_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid_i |-> beats_owed_q != '0);
+
+  a_run_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {S_IDLE, S_CHECK, S_CRC, S_REPORT} |->
+      beats_owed_q == '0 && bursts_owed_q == '0 && !m_axi_arvalid_o && fetch_idle);
+
+  a_image_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == S_DATA && data_beat && beat_end |-> fetch_idle && beats_owed_q == '0);
+
+  a_drain_issues_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == S_DRAIN |=> !m_axi_arvalid_o || $past(
+      m_axi_arvalid_o && !m_axi_arready_i
+  ));
+
+  a_drain_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == S_DRAIN && beats_owed_q == '0 && !m_axi_arvalid_o |-> ##[1:2] state_q == S_REPORT);
+
+  a_live_group_quiesced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write_valid_o && table_write_o.table_id == TABLE_COEF &&
+      active_mask_i[table_write_o.addr[GROUP_W-1:0]] |-> quiesce_q && write_pass_q && hold_q);
+
+  a_write_inactive_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write_valid_o && table_write_o.table_id != TABLE_COEF |->
+      table_write_o.copy != active_select_i[table_write_o.table_id[1:0]]);
+`endif
 
 endmodule

@@ -152,6 +152,7 @@ module pmd_cal_sink
   assign table_write_o       = write_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_kind_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_i |-> kind_i <= TABLE_COEF);
 
@@ -161,5 +162,6 @@ module pmd_cal_sink
   a_group_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_i && kind_i == TABLE_COEF |-> 32'(group_q) < GROUPS);
+`endif
 
 endmodule

@@ -81,10 +81,12 @@ module pmd_crc32 (
   assign crc_o = ~state_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(data_i));
 
   a_clear_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(clear_i && valid_i));
+`endif
 
 endmodule

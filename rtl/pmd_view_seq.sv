@@ -196,6 +196,7 @@ module pmd_view_seq
   assign ev_commit_o              = commit_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_start_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_start_o |-> !load_busy_i && !pending_q && in_flight_q[shadow] == '0);
@@ -226,5 +227,33 @@ module pmd_view_seq
   a_grant_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_granted_o |-> !view_active_i && !pending_q);
+
+  a_epoch_between_views :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_q != $past(
+      epoch_q
+  ) |-> $past(
+      header_accept_i || !view_active_i
+  ));
+
+  a_first_commit_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && !calibrated_q |-> &load_tables_i);
+
+  a_shadow_drained_while_loading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_busy_i && !pending_q |-> in_flight_q[shadow] == '0);
+
+  a_no_header_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_request_i |-> !header_accept_i);
+
+  a_hold_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_request_i && granted_q |-> in_flight_q == '0 && !view_active_i);
+
+  // A held START is captured in the cycle after the last pixel of the old epoch leaves.
+  a_start_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_out_i && pixel_out_epoch_i == shadow && in_flight_q[shadow] == FLIGHT_W'(1) && !pending_q
+      ##1 held_q && !load_busy_i && !pending_q |-> load_start_o);
+`endif
 
 endmodule

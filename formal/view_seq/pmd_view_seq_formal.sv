@@ -1,0 +1,354 @@
+// Formal harness: calibration epochs of the view sequencer, with a free loader held to its contract.
+module pmd_view_seq_formal
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT,
+    parameter bit LOADER_CONTRACT = 1'b1  // assume the loader's rules, for a free loader
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // free choices of the register file
+    input logic load_request_i,
+
+    // free loader outputs, held to the loader's contract below
+    input logic                               busy_i,
+    input logic                               done_i,
+    input logic                               error_i,
+    input logic                               lost_i,
+    input pmd_select_t                        tables_i,
+    input logic        [      CFG.GROUPS-1:0] map_mask_i,
+    input logic                               hold_request_i,
+    input logic                               write_valid_i,
+    input pmd_table_e                         write_table_i,
+    input logic                               write_copy_i,
+    input logic        [group_width(CFG)-1:0] write_group_i,
+
+    // free choices of the ingress and the pipeline
+    input logic header_wanted_i,
+    input logic pixel_in_wanted_i,
+    input logic pixel_last_i,
+    input logic pixel_out_wanted_i,
+    input logic pixel_out_epoch_i,
+
+    // to the loader
+    output logic                         start_o,
+    output pmd_select_t                  active_select_o,
+    output logic        [CFG.GROUPS-1:0] active_mask_o,
+    output logic                         calibrated_o,
+    output logic                         hold_granted_o
+);
+
+  localparam int unsigned GROUPS = CFG.GROUPS;
+  localparam int unsigned FLIGHT_W = pixel_width(CFG) + 1;
+
+  // DESIGN UNDER PROOF
+  logic                                                  view_q;
+  logic                                                  view_epoch_q;
+  logic        [1:0][     FLIGHT_W-1:0]                  flight_q;
+  logic                                                  view_ends;
+  logic                                                  start;
+  logic                                                  hold_granted;
+  logic                                                  header_accept;
+  logic                                                  view_active;
+  logic                                                  header_epoch;
+  logic                                                  pixel_in;
+  logic                                                  pixel_out;
+  pmd_select_t [1:0]                                     select;
+  logic        [1:0][       GROUPS-1:0]                  group_mask;
+  logic                                                  active_epoch;
+  logic                                                  calibrated;
+  logic                                                  pending;
+  logic                                                  start_held;
+  // outputs outside this proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                  new_calibration;
+  logic                                                  hold_header;
+  pmd_params_t [1:0]                                     params;
+  logic        [1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
+  logic                                                  in_flight;
+  logic                                                  ev_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pmd_view_seq #(
+      .CFG(CFG)
+  ) u_view_seq (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .load_request_i          (load_request_i),
+      .staged_params_i         ('0),
+      .staged_out_shift_i      ('0),
+      .load_start_o            (start),
+      .load_busy_i             (busy_i),
+      .load_done_i             (done_i),
+      .load_error_i            (error_i),
+      .load_lost_i             (lost_i),
+      .load_tables_i           (tables_i),
+      .load_map_mask_valid_i   (tables_i.map),
+      .load_map_mask_i         (map_mask_i),
+      .hold_request_i          (hold_request_i),
+      .hold_granted_o          (hold_granted),
+      .header_accept_i         (header_accept),
+      .view_active_i           (view_active),
+      .header_epoch_o          (header_epoch),
+      .header_new_calibration_o(new_calibration),
+      .hold_header_o           (hold_header),
+      .pixel_in_i              (pixel_in),
+      .pixel_in_epoch_i        (view_epoch_q),
+      .pixel_out_i             (pixel_out),
+      .pixel_out_epoch_i       (pixel_out_epoch_i),
+      .params_o                (params),
+      .select_o                (select),
+      .out_shift_o             (out_shift),
+      .group_mask_o            (group_mask),
+      .active_epoch_o          (active_epoch),
+      .calibrated_o            (calibrated),
+      .commit_pending_o        (pending),
+      .start_held_o            (start_held),
+      .in_flight_o             (in_flight),
+      .ev_commit_o             (ev_commit)
+  );
+
+  // INGRESS AND PIPELINE
+  // A header is taken only while no header hold is set, the block is calibrated and no
+  // view is active, or in the cycle that hands on the last pixel of the active view.
+  // Pixels enter only during a view and carry its epoch, and leave in any order. The
+  // count in flight stays below the counter's range, as the pipeline holds far fewer.
+
+  assign view_ends = pixel_in && pixel_last_i;
+  assign pixel_in = pixel_in_wanted_i && view_q && (flight_q[view_epoch_q] != '1);
+  assign header_accept = header_wanted_i && !hold_request_i && calibrated && (!view_q || view_ends);
+  assign view_active = view_q || header_accept;
+  assign pixel_out = pixel_out_wanted_i && (flight_q[pixel_out_epoch_i] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_q       <= 1'b0;
+      view_epoch_q <= 1'b0;
+      flight_q     <= '0;
+    end else begin
+      if (header_accept) begin
+        view_q       <= 1'b1;
+        view_epoch_q <= header_epoch;
+      end else if (view_ends) begin
+        view_q <= 1'b0;
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        flight_q[e] <= flight_q[e] + FLIGHT_W'(pixel_in && view_epoch_q == e[0])
+            - FLIGHT_W'(pixel_out && pixel_out_epoch_i == e[0]);
+      end
+    end
+  end
+
+  // HISTORY
+  // The solver takes this initial value as the first state, to hold reset in step 0.
+  /* verilator lint_off PROCASSINIT */
+  logic                     started_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  pmd_select_t              active_select;
+  logic        [GROUPS-1:0] active_mask;
+
+  assign active_select = select[active_epoch];
+  assign active_mask   = group_mask[active_epoch];
+
+  logic                     busy_q;
+  logic                     start_q;
+  logic                     done_q;
+  logic                     error_q;
+  logic                     hold_q;
+  logic                     granted_q;  // a grant seen since the hold rose
+  pmd_select_t              tables_q;
+  pmd_select_t              active_select_q;
+  logic        [GROUPS-1:0] active_mask_q;
+  logic                     calibrated_q;
+  logic                     epoch_q;
+  logic                     between_q;  // no view was in progress
+  logic                     committed_q;
+  logic                     last_out_q;  // the old epoch's last pixel left
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q          <= 1'b0;
+      start_q         <= 1'b0;
+      done_q          <= 1'b0;
+      error_q         <= 1'b0;
+      hold_q          <= 1'b0;
+      granted_q       <= 1'b0;
+      tables_q        <= '0;
+      active_select_q <= '0;
+      active_mask_q   <= '0;
+      calibrated_q    <= 1'b0;
+      epoch_q         <= 1'b0;
+      between_q       <= 1'b0;
+      committed_q     <= 1'b0;
+      last_out_q      <= 1'b0;
+    end else begin
+      busy_q <= busy_i;
+      start_q <= start;
+      done_q <= done_i;
+      error_q <= error_i;
+      hold_q <= hold_request_i;
+      granted_q <= hold_request_i && (granted_q || hold_granted);
+      tables_q <= tables_i;
+      active_select_q <= active_select;
+      active_mask_q <= active_mask;
+      calibrated_q <= calibrated;
+      epoch_q <= active_epoch;
+      between_q <= header_accept || !view_active;
+      committed_q <= committed_q || (active_epoch != epoch_q);
+      last_out_q      <= pixel_out && pixel_out_epoch_i == !active_epoch &&
+          flight_q[!active_epoch] == FLIGHT_W'(1) && !pending;
+    end
+  end
+
+  // LOADER CONTRACT
+  // These are the rules that the loader proof shows for its outputs.
+  logic [GROUPS-1:0] write_group;
+
+  assign write_group = GROUPS'(1) << write_group_i;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (LOADER_CONTRACT && rst_ni && started_q) begin
+      if (busy_i && !busy_q) begin
+        assume (start_q);
+      end
+      if (done_i || error_i) begin
+        assume (busy_i && !(done_i && error_i));
+      end
+      if (done_q || error_q) begin
+        assume (!busy_i);
+      end
+      if (lost_i) begin
+        assume (error_i);
+      end
+      if (hold_request_i) begin
+        assume (busy_i);
+      end
+      if (hold_q && !hold_request_i) begin
+        assume (done_q || error_q);
+      end
+      if (tables_i != tables_q) begin
+        assume (start_q || (busy_q && !done_q && !error_q));
+      end
+      if (done_i && !calibrated) begin
+        assume (tables_i.rate && tables_i.air && tables_i.bad && tables_i.map);
+      end
+      if (write_valid_i) begin
+        assume (busy_i && !done_i && !error_i);
+        assume (write_table_i <= TABLE_COEF);
+        if (write_table_i != TABLE_COEF) begin
+          assume (write_copy_i != active_select[write_table_i[1:0]]);
+        end
+      end
+      if (write_valid_i && write_table_i == TABLE_COEF && (write_group & active_mask) != '0) begin
+        assume (hold_request_i && granted_q);
+      end
+    end
+  end
+
+  assign start_o         = start;
+  assign active_select_o = active_select;
+  assign active_mask_o   = active_mask;
+  assign calibrated_o    = calibrated;
+  assign hold_granted_o  = hold_granted;
+
+  // PROPERTIES
+  logic [1:0] live;  // an epoch that is active or has a pixel in flight
+
+  assign live[0] = (active_epoch == 1'b0) || (flight_q[0] != '0);
+  assign live[1] = (active_epoch == 1'b1) || (flight_q[1] != '0);
+
+  always_comb begin
+    if (rst_ni && started_q) begin
+      // the loader's own assumptions on the sequencer
+      if (start) begin
+        assert (!busy_i);
+      end
+      if (busy_i && (busy_q || start_q)) begin
+        assert (active_select == active_select_q && active_mask == active_mask_q);
+        assert (calibrated == calibrated_q);
+      end
+      if (hold_granted) begin
+        assert (hold_request_i);
+      end
+
+      // no table copy of a live epoch is written
+      if (write_valid_i && write_table_i != TABLE_COEF) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          if (live[e]) begin
+            assert (select[e][write_table_i[1:0]] != write_copy_i);
+          end
+        end
+      end
+
+      // a group that a live map references is written only in the quiesced write pass
+      if (write_valid_i && write_table_i == TABLE_COEF) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          if (live[e] && (write_group & group_mask[e]) != '0) begin
+            assert (hold_request_i && granted_q && !view_active && flight_q == '0);
+          end
+        end
+      end
+
+      // the active epoch changes only between views, and the active view belongs to it
+      if (active_epoch != epoch_q) begin
+        assert (between_q);
+      end
+      if (view_q) begin
+        assert (view_epoch_q == active_epoch);
+      end
+
+      // a commit without a calibrated set loads every table
+      if (active_epoch != epoch_q && (!calibrated_q || !committed_q)) begin
+        assert (tables_q.rate && tables_q.air && tables_q.bad && tables_q.map);
+      end
+
+      // a held START is captured as soon as the old epoch has drained
+      assert (start == (start_held && !busy_i && !pending && flight_q[!active_epoch] == '0));
+      if (last_out_q && start_held && !busy_i && !pending) begin
+        assert (start);
+      end
+    end
+  end
+
+  // HELPER INVARIANTS
+  always_comb begin
+    if (rst_ni && started_q) begin
+      assert (flight_q == u_view_seq.in_flight_q);
+      if (busy_i) begin
+        assert (!pending && flight_q[!active_epoch] == '0);
+      end
+      if (pending && !calibrated) begin
+        assert (tables_i.rate && tables_i.air && tables_i.bad && tables_i.map);
+      end
+      if (hold_request_i && granted_q) begin
+        assert (!view_q && flight_q == '0);
+      end
+      if (u_view_seq.granted_q && hold_request_i) begin
+        assert (!view_q && flight_q == '0 && !pending);
+      end
+      if (calibrated || view_q) begin
+        assert (committed_q || active_epoch != epoch_q);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_ni && started_q) begin
+      cover (committed_q && active_epoch != epoch_q && view_q);
+      cover (hold_granted && flight_q == '0);
+      cover (start && committed_q);
+      cover (write_valid_i && write_table_i == TABLE_COEF && (write_group & active_mask) != '0);
+    end
+  end
+
+endmodule
