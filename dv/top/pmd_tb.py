@@ -123,6 +123,7 @@ class Testbench:
             if hasattr(component, "log"):
                 component.log.setLevel(logging.WARNING)
         self.ram_next = 0x1000
+        self.image_align = 64  # alignment of each table image in the AXI memory
 
         self.model = Model(self.config, self._memory_read, resp_error=self._resp_error)
         self.error_beats = set()
@@ -515,7 +516,7 @@ class Testbench:
     def place_list(self, descriptors):
         for descriptor in descriptors:
             if descriptor.address is None:
-                descriptor.address = self.place(descriptor.image)
+                descriptor.address = self.place(descriptor.image, align=self.image_align)
         table = b"".join(cal.descriptor_bytes(d) for d in descriptors)
         return self.place(table if table else bytes(32), align=32)
 

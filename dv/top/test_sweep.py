@@ -84,3 +84,20 @@ async def test_lanes16_degree4(dut):
         stream.view(ppv)
     stream.view(100)
     await tb.finish()
+
+
+SMALL = Config(PIXELS_MAX=256, GROUPS=8)
+
+
+@cocotb.test()
+async def test_small_images(dut):
+    """At 256 pixels and 8 groups the BAD image is four beats, so images of fewer than 16 beats
+    start on a 4 KB page and each must be read as one short burst."""
+    tb = Testbench(dut, seed=77, config=SMALL)
+    await tb.start()
+    await tb.check_registers([ID, BUILD0, BUILD1])
+    tb.image_align = 4096
+    calibration = cal.make(SMALL, 77, degree=3, groups=8)
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    await views(tb, Stream(tb, calibration, 77), 256)
