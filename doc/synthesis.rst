@@ -220,6 +220,137 @@ without TVALID. The RTL simulation hid this, because an unknown ``if`` condition
 ``else`` branch. The ingress now holds the ready low while TVALID is low, and ``make gatesim``
 passes (2,056 beats checked against the reference model, 52,428 cells).
 
+Layout
+------
+
+We take the flat netlist of ``make synth`` whole through place and route with ``make pnr``, in the
+stock OpenROAD flow on its ASAP7 platform. The design settings are in ``syn/config.mk`` and the
+constraints are ``syn/pmd_top.sdc``, the file that synthesis reads, so every port keeps its
+minimum and maximum delay and ``rst_ni`` keeps its false path. The target runs outside CI, and
+``tools/README.rst`` names the router and how it is called.
+
+=================== ==========================================================================
+Setting             Value
+=================== ==========================================================================
+Floorplan           50% core utilization, square core of 289.4 x 289.2 um
+Macros              36 ``fakeram_256x64`` and 34 ``fakeregfile_128x64``, LEF and Liberty from the
+                    platform, 2 um halo
+Macro placement     ``syn/pnr_macros.tcl``, columns on a 0.432 um grid in x
+Corners             WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), each with the macro
+                    libraries, which have a single corner
+Hold repair         the flow's own, with no margin of ours
+Threads             4
+=================== ==========================================================================
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+With the flow's macro placer, which packed the macros 2 um apart at arbitrary x positions, the
+router could not close. ``make pnr`` stopped with 4,803 violations left, nearly all on M4 at the
+pins of the register-file macros, where the pin stubs came too close to the macro's own M4 supply
+straps. In a trial outside the repository with twelve of these macros in open space, every pin
+wired to a flop, the violations came and went with the x position of the macro alone. Every
+column whose position lay on a 0.432 um grid from the core edge routed clean. That grid is a
+common multiple of the M3 and M5 track pitches and of the site width.
+
+``syn/pnr_macros.tcl`` therefore places the register files in columns from the left core edge
+with their pins to the right, each facing a 12 um channel of cells, and the RAMs in columns from
+the right edge with their pins to the left. Every position is on the 0.432 um grid. The
+script takes the macros and their sizes from the design, so it follows a change in their count,
+and it has room for eight columns of each kind.
+
+How the figures are measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Worst slack is the least slack that ``report_checks`` gives at one corner over the path groups
+  ``clk`` and ``asynchronous`` (recovery and removal of the internal reset). It is taken after
+  global route on the parasitics of the global routes (``syn/pnr_grt.tcl``), and after the final
+  report on the parasitics extracted from the routed metal with the platform's rules
+  (``syn/pnr_signoff.tcl``). Only the second counts for sign-off.
+* A net is unrouted when it joins two or more pins and carries no wire. ``design_is_routed``
+  checks in addition that every wire reaches its pins.
+* The router violation count is that of the router's last iteration, from its log.
+* Core area is the core rectangle. Macro and standard-cell areas are the outlines of the placed
+  instances without fill, decap and tap cells, and utilization is their sum over the core area.
+
+``scripts/pnr_report.py`` reads these figures from the reports, prints them and fails on a missing
+section, a line that does not parse or a failed criterion. The sign-off needs every net routed,
+no router violation and no negative setup or hold slack at either corner at 2,350 ps. The script
+prints the figures after global route also when the flow stops before its final report.
+
+Results
+~~~~~~~
+
+The default build at 52,156 cells meets the sign-off, and the routed netlist is equivalent to the
+RTL.
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              +229.7 ps     +236.7 ps     ``make pnr``
+WC hold slack               +49.9 ps      +53.5 ps      ``make pnr``
+BC setup slack              +620.6 ps     +629.4 ps     ``make pnr``
+BC hold slack               +20.1 ps      +19.9 ps      ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations                         0             ``make pnr``
+Core area                   83,697 um2    83,697 um2    ``make pnr``
+Macro area                  34,831 um2    34,831 um2    ``make pnr``
+Standard-cell area          8,119 um2     8,119 um2     ``make pnr``
+Utilization                 51.3%         51.3%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The worst paths at sign-off:
+
+=========== ================================================================================
+Check       Path
+=========== ================================================================================
+WC setup    multiply stage of Horner lane 1, ``s1_x_q[2]`` to ``s2_value_q[39]``
+WC hold     ``u_log_norm.out_data_q[5]`` to ``u_badpix.look_q[5]``
+BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
+BC hold     ``u_coef_store.read_addr_q[45]`` to the read address of a coefficient-bank macro
+=========== ================================================================================
+
+The reset recovery checks meet by 1,536 ps at WC and the removal checks by 88.9 ps at BC. The
+flow's hold repair was enough at BC, so ``HOLD_SLACK_MARGIN`` is left at its default. The
+standard-cell area includes the buffers and resized cells of repair and the clock tree. Note that
+the utilization leaves out the tap cells, which the flow's own ``report_design_area`` counts
+(52%).
+
+The routed netlist (``6_final.v``) is proved against the RTL with the job of
+``make equivalence``, so the conditions listed under the netlist checks hold for it too. The
+70 macros are compared at their pins.
+
+Run times of one ``make pnr`` on four threads, with other jobs on the machine:
+
+====================================== =========
+Step                                   Time
+====================================== =========
+Synthesis                              18 s
+Floorplan and macro placement          7 s
+Placement and repair                   31 s
+Clock tree                             14 s
+Global route and repair                15 s
+Detailed route                         34 s
+Fill, GDS merge and final reports      33 s
+Routed equivalence (reference and      2 min 19 s
+proof)
+Whole target                           5 min 39 s
+====================================== =========
+
+The flat netlist routes in about three minutes, so it is taken whole and not unit by unit.
+
+Not run, or not judged:
+
+* The platform's KLayout DRC and LVS were not run on the GDS. "No router violation" is the
+  router's own check.
+* The flow's IR drop analysis runs in the final report, but its result is not read.
+* Only the WC and BC corners are timed, without on-chip variation or crosstalk.
+* No gate-level simulation runs on the routed netlist. ``make gatesim`` uses the netlist of
+  ``make synth``.
+
 Known issues
 ------------
 

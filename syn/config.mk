@@ -1,0 +1,33 @@
+export DESIGN_NAME = pmd_top
+export PLATFORM = asap7
+
+# NETLIST AND CONSTRAINTS
+# The make include passes the synthesis netlist as SYNTH_NETLIST_FILES.
+export SDC_FILE = $(dir $(DESIGN_CONFIG))pmd_top.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram_256x64.lib \
+  $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# The macros are placed in columns by a script instead of the macro placer, whose positions left
+# the router unable to reach the register-file pins cleanly.
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pnr_macros.tcl
+
+# CORNERS
+# The macro libraries have a single corner, so both corners read the same ones.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+
+# REPORTS
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_grt.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
