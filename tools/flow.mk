@@ -184,3 +184,42 @@ equivalence: synth
 	@echo "  EQ    pmd_top, budget $(EQCHECK_BUDGET) s"
 	@cd $(EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
 	  grep -h "Verdict" run.log; echo "eqcheck exit status $$status"; exit $$status
+
+# LAYOUT
+# The netlist of make synth through the flow of FLOW_HOME with the router, on PNR_CONFIG and the
+# constraints of make synth, up to the final reports at both corners. The routed netlist is then
+# checked against the RTL as in make equivalence. scripts/pnr_report.py reads the figures in
+# every case, also when the flow stops, and the target fails on a failed sign-off or anything
+# but a proof.
+PNR ?= laypnr
+PNR_CORES ?= 4
+PNR_DIR = $(BUILD)/pnr
+PNR_RUN = asap7/pmd_top/base
+PNR_REPORT = $(PYTHON) scripts/pnr_report.py $(PNR_DIR)/reports/$(PNR_RUN) $(PNR_DIR)/logs/$(PNR_RUN)
+PNR_EQCHECK_DIR = $(BUILD)/eqcheck/pnr
+PNR_FLOW = make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/pmd_top.v \
+  OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr
+pnr: synth
+	@test -f $(PNR_CONFIG) || { echo "$(PNR_CONFIG) is missing"; exit 1; }
+	@command -v $(PNR) > /dev/null || { echo "$(PNR) is missing"; exit 1; }
+	@rm -rf $(PNR_DIR) $(PNR_EQCHECK_DIR) && mkdir -p $(PNR_DIR) $(PNR_EQCHECK_DIR)/in
+	@echo "  PNR   pmd_top, $(PNR_CORES) cores"
+	@MAKEFLAGS= $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { grep -h -A3 "ERROR\|Error\|DRT-99[18][04]" $(PNR_DIR)/flow.log | tail -n 20; \
+	       echo "the flow stopped: $(PNR_DIR)/flow.log"; $(PNR_REPORT); exit 1; }
+	@tac $(PNR_DIR)/flow.log | sed '/^Log .*Elapsed/q' | tac
+	@cp $(PNR_DIR)/results/$(PNR_RUN)/6_final.v $(PNR_EQCHECK_DIR)/in/netlist.v
+	@cp -r $(BUILD)/synth/stages $(PNR_EQCHECK_DIR)/in/stages
+	@echo "  REF   pmd_top"
+	@$(SYNTH) ref --top pmd_top $(addprefix --lib ,$(EQCHECK_LIBS)) -D PMD_MACROS=1 -f rtl/pmd.f \
+	  -o $(PNR_EQCHECK_DIR)/in/ref.v --findings $(PNR_EQCHECK_DIR)/in/findings.txt \
+	  > $(PNR_EQCHECK_DIR)/ref.log 2>&1 || { tail -n 20 $(PNR_EQCHECK_DIR)/ref.log; exit 1; }
+	$(call eqcheck_job,$(PNR_EQCHECK_DIR)/job.yaml)
+	@echo "  EQ    routed pmd_top, budget $(EQCHECK_BUDGET) s"
+	@cd $(PNR_EQCHECK_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; echo $$? > status
+	@grep -h "Verdict" $(PNR_EQCHECK_DIR)/run.log; echo "eqcheck exit status $$(cat $(PNR_EQCHECK_DIR)/status)"
+	@$(PNR_REPORT); report=$$?; test "$$(cat $(PNR_EQCHECK_DIR)/status)" = 0 && test $$report = 0
