@@ -60,7 +60,7 @@ set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # SYNTHESIS
-synthesize -effort medium -goal balanced -stages $out_dir/stages
+synthesize -effort high -goal balanced -stages $out_dir/stages
 
 # REPORTS
 # The estimate of the layout decides timing. report_checks times unbuffered nets by fan-out alone
