@@ -201,6 +201,9 @@ module pmd_distrib
   credit_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CREDIT_W'(CREDITS));
 
+  issue_with_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o != '0 |-> credit_q != '0);
+
   credit_return_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_return_i |-> credit_q != CREDIT_W'(CREDITS) || issue_fire);

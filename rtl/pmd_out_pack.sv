@@ -216,8 +216,55 @@ module pmd_out_pack
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int unsigned PIX_W = pixel_width(CFG);
+
   logic [1:0] trailers_owed_q;  // records taken whose trailer has not left
   pixel_beat_t out_pixel;
+  logic [$clog2(DEPTH+1)-1:0] stored_q;  // results taken in, pixel beats not yet sent
+  logic [DEPTH-1:0][PIX_W-1:0] entry_index_q;
+  logic [SEQ_W-1:0] out_seq_q;  // sequence number of the pixel beat on the output
+  logic [PIX_W-1:0] out_index_q;
+  logic out_view_last_q;
+  logic sent_any_q;
+  logic [SEQ_W-1:0] sent_seq_q;
+  logic [PIX_W:0] view_beats_q;  // pixel beats of the current view sent
+  logic view_ended_q;  // the last pixel beat sent ended its view
+  logic trailer_beat;
+
+  assign trailer_beat = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      entry_index_q[result_i.tag.seq] <= result_i.tag.index;
+    end
+    if (take_pixel) begin
+      out_seq_q       <= head_q;
+      out_index_q     <= entry_index_q[head_q];
+      out_view_last_q <= head_entry.view_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q     <= '0;
+      sent_any_q   <= 1'b0;
+      sent_seq_q   <= '0;
+      view_beats_q <= '0;
+      view_ended_q <= 1'b0;
+    end else begin
+      stored_q <= stored_q + $bits(stored_q)'(result_valid_i) - $bits(stored_q)'(pixel_done_o);
+      if (pixel_done_o) begin
+        sent_any_q   <= 1'b1;
+        sent_seq_q   <= out_seq_q;
+        view_beats_q <= view_beats_q + 1'b1;
+        view_ended_q <= out_view_last_q;
+      end
+      if (trailer_beat) begin
+        view_beats_q <= '0;
+        view_ended_q <= 1'b0;
+      end
+    end
+  end
 
   assign out_pixel = pixel_beat_t'(m_axis_tdata_o[$bits(pixel_beat_t)-1:0]);
 
@@ -261,6 +308,23 @@ module pmd_out_pack
   a_trailer_has_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axis_tvalid_o && m_axis_tlast_o |-> trailers_owed_q == 2'd1);
+
+  a_pixel_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pixel_done_o && sent_any_q |-> out_seq_q == sent_seq_q + 1'b1);
+
+  a_result_leaves_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stored_q) == $countones(
+      occupied_q
+  ) + 32'(out_valid_q && !out_last_q));
+
+  a_pixel_in_view_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pixel_done_o |-> !view_ended_q && (PIX_W + 1)'(out_index_q) == view_beats_q);
+
+  a_trailer_after_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trailer_beat |-> view_ended_q && view_beats_q != '0);
 
   a_padded_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -583,4 +583,69 @@ module pmd_top
       .irq_o             (irq_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Issue to output beat with the output never held, from the slowest lane, one trailer and
+  // one beat for each credit ahead. The record of a view is present by then, because the next
+  // header has closed the view before any of its pixels is issued.
+  localparam int unsigned FETCH_MAX = 32'(times(rows(CFG), LANES));
+  localparam int unsigned PROGRESS_BOUND = FETCH_MAX + (LANES << 2) + COEF_LATENCY + 7;
+
+  logic [$clog2(LANES + LANES + 1)-1:0] lane_pixels_q;  // issued, result not yet at the packer
+  logic [31:0] cycle_q;
+  logic [31:0] stall_cycle_q;  // last cycle with the output held
+  logic stalled_q;
+  logic [(LANES + LANES)-1:0][31:0] issue_cycle_q;
+  logic [SEQ_W-1:0] issued_q;
+  logic [SEQ_W-1:0] departed_q;
+  logic [31:0] oldest_issue;
+
+  assign oldest_issue = issue_cycle_q[departed_q];
+
+  always_ff @(posedge clk_i) begin
+    if (issue != '0) begin
+      issue_cycle_q[issued_q] <= cycle_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_pixels_q <= '0;
+      cycle_q       <= '0;
+      stall_cycle_q <= '0;
+      stalled_q     <= 1'b0;
+      issued_q      <= '0;
+      departed_q    <= '0;
+    end else begin
+      if ((issue != '0) && !result_valid) begin
+        lane_pixels_q <= lane_pixels_q + 1'b1;
+      end else if ((issue == '0) && result_valid) begin
+        lane_pixels_q <= lane_pixels_q - 1'b1;
+      end
+      cycle_q <= cycle_q + 1'b1;
+      if (m_axis_tvalid && !m_axis_tready) begin
+        stall_cycle_q <= cycle_q;
+        stalled_q     <= 1'b1;
+      end
+      if (issue != '0) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (pixel_done) begin
+        departed_q <= departed_q + 1'b1;
+      end
+    end
+  end
+
+  credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      32'(u_distrib.credit_q) + 32'(lane_pixels_q) + $countones(
+      u_out_pack.occupied_q
+  ) + 32'(m_axis_tvalid && !m_axis_tlast) == LANES + LANES);
+
+  pixel_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      pixel_done && !(stalled_q && stall_cycle_q >= oldest_issue)
+      |-> cycle_q - oldest_issue <= PROGRESS_BOUND);
+`endif
+
 endmodule
