@@ -646,6 +646,19 @@ module pmd_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_issue)
       |-> cycle_q - oldest_issue <= PROGRESS_BOUND);
+
+  // TABLE OWNERSHIP
+  table_write_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      table_write_valid && table_write.table_id != TABLE_COEF |->
+      load_busy && !commit_pending &&
+      table_write.copy != select[active_epoch][table_write.table_id[1:0]]);
+
+  live_group_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      table_write_valid && table_write.table_id == TABLE_COEF &&
+      group_mask[active_epoch][table_write.addr[GROUP_W-1:0]] |->
+      hold_request && !view_active && !in_flight);
 `endif
 
 endmodule
