@@ -220,13 +220,6 @@ included, and has taken up to 350 seconds while other simulations loaded the mac
      - ``walk_root ? SUM_W'($signed(pre_operand)) : pre_sum``
      - unit.horner_lane
      - killed
-   * - M24
-     - log_norm
-     - 202
-     - ``air_write_hit[c] ? air_write_addr : next_slot.pixel.index``
-     - ``air_write_hit[c] ? next_slot.pixel.index : air_write_addr``
-     - unit.log_norm
-     - killed
    * - M25
      - reset_sync
      - 19
@@ -269,16 +262,27 @@ included, and has taken up to 350 seconds while other simulations loaded the mac
      - ``best_cost = '0;``
      - mutants.ram_tiling
      - killed (new test)
+   * - M32
+     - ram_1r1w
+     - 31
+     - ``(kind == 0) ? 46 : 64``
+     - ``(kind != 0) ? 46 : 64``
+     - unit.ram_wrappers.macros
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
 
 In all, 23 rows were killed by their first test and 3 by a test added for them, 3 were proved
-equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. One row did not build and left the table:
+equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Two rows left
+the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
   (``unsupported: a value this wide``). M31 was drawn in its place.
+* M24 (log_norm, line 202, the air RAM address ``air_write_hit[c] ? air_write_addr :
+  next_slot.pixel.index``). Its line is gone since the air entry is read again for every bin.
+  M32 was drawn in its place with the seed ``pmd_mutants_2``.
 
 Survivors
 ---------
