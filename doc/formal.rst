@@ -1,0 +1,139 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that simulation finds hardest to reach: the conflict-free
+rotation, in-order delivery, nothing lost or duplicated, exclusive ownership of the calibration
+tables and progress within a bound. ``make formal`` runs every ``formal/*/*.sby`` file and fails
+on any proof that fails or does not finish. Each harness reads the RTL with ``SYNTHESIS``
+defined, so the concurrent assertions at the end of each module are left out, and states the
+same rules as immediate assertions, because Yosys proves nothing else. Every property of the
+pixel path and the loader is also written as a concurrent assertion at the end of the module it
+speaks of, so every simulation checks it too.
+
+The proofs run at small sizes, where a counter or a queue still has all its states but the state
+space stays within reach. A proof marked unbounded is closed by k-induction (the ``smtbmc``
+engine) or by property-directed reachability (``abc pdr``). Every induction proof carries helper
+invariants that tie the harness's own bookkeeping to the registers of the RTL, and these are
+proved with the properties.
+
+Proofs
+------
+
+Run times are wall-clock seconds of one ``make formal`` run on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Units
+     - Properties
+     - Size
+     - Engine, depth
+     - Time (s)
+   * - ``rotator_lanes4``, ``rotator_lanes8``
+     - pmd_rotator
+     - the request butterfly is a bijection at every phase, the response butterfly is its
+       inverse, and lane l reaches bank (l + phase) mod LANES
+     - LANES 4 and 8
+     - smtbmc, induction depth 1, unbounded
+     - 1
+   * - ``lane_start`` (lanes4, lanes8)
+     - pmd_horner_array, pmd_horner_lane
+     - a lane starts a pixel only on its own phase, and no two lanes address one bank in a cycle
+     - LANES 4 and 8
+     - abc pdr, unbounded
+     - 21
+   * - ``ingress`` (bins2, bins3, bins4, default)
+     - pmd_ingress
+     - each accepted header yields exactly PIXELS_PER_VIEW pixel or pad emissions and then one
+       view record; nothing is emitted outside an open view; cut, orphan and flux beats are
+       never emitted; the record counts only the view's own beats, so the next view's first
+       pixel is never counted in it; TRUNCATED and OVERLONG follow pads and cuts; outputs are
+       held while stalled
+     - PIXELS_MAX 256 at BINS 2, 3 and 4, and the default build
+     - smtbmc, induction depth 1, unbounded
+     - 6
+   * - ``out_pack``
+     - pmd_out_pack
+     - pixel beats leave in sequence order, each result leaves exactly once, no result
+       overwrites an occupied reorder entry, a trailer follows exactly PIXELS_PER_VIEW pixel
+       beats of its view, and output data is stable while TVALID is high and TREADY low
+     - LANES 4, BINS 2, PIXELS_MAX 256
+     - smtbmc, induction depth 2, unbounded
+     - 5
+   * - ``credits``
+     - pmd_distrib, pmd_horner_array, pmd_out_pack
+     - free credits plus pixels in lanes plus occupied reorder entries plus the pixel beat on the
+       output equal 2 x LANES in every cycle, and no pixel issues without a credit
+     - LANES 4, BINS 2, MAX_DEGREE 2, PIXELS_MAX 256, GROUPS 4
+     - smtbmc, induction depth 2, unbounded
+     - 27
+   * - ``progress``
+     - pmd_distrib, pmd_horner_array, pmd_out_pack
+     - with TREADY high, a pixel leaves at most ROUNDS(MAX_DEGREE) x LANES + 4 x LANES +
+       COEF_LATENCY + 7 cycles after its issue to a lane
+     - as ``credits``
+     - smtbmc, induction depth 2, unbounded
+     - 37
+   * - ``loader`` (prove)
+     - pmd_cal_loader, pmd_cal_fetch, pmd_cal_sink, pmd_cal_groups
+     - at most four bursts outstanding; every AR is at most 16 beats, crosses no 4 KB page and
+       is held until ARREADY; each image ends with as many beats received as requested; no beat
+       arrives outside a run; after an error the drain issues no AR and ends within two cycles
+       of its last owed beat with nothing owed
+     - GROUPS 4, PIXELS_MAX 256
+     - smtbmc, induction depth 1, unbounded
+     - 15
+   * - ``view_seq`` (prove, loader)
+     - pmd_view_seq, alone and with the real loader
+     - no RATE, AIR, BAD or MAP copy is written while an epoch that selects it is active or has
+       a pixel in flight; a group of the active map is written only in the quiesced mode with no
+       view active and no pixel in flight; the active epoch changes only between views; the
+       first commit after reset has loaded every table; a held START is captured one cycle
+       after the last of the old epoch's pixels has left, once the loader is idle and no commit
+       is pending
+     - GROUPS 4, PIXELS_MAX 256
+     - smtbmc, induction depth 1, unbounded
+     - 25
+   * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
+     - as above
+     - every checked case is reachable (views with pads and cuts, four bursts outstanding, a
+       drain with three bursts, an epoch change during a view, a live-group write)
+     - as above
+     - smtbmc cover, depth 20 to 30
+     - 20
+
+``make formal`` took 2 min 20 s in all.
+
+Harness assumptions
+-------------------
+
+Inputs are free in every cycle unless the list below constrains them. Each constraint is one that
+the specification places on the environment or that the register file enforces.
+
+* Reset is asserted in the first cycle and free afterwards in the ingress proof, and held only in
+  the first cycle elsewhere.
+* PIXELS_PER_VIEW and ROW_PIXELS lie between 1 and PIXELS_MAX, and DEGREE between 1 and
+  MAX_DEGREE, because the registers refuse other values.
+* The AXI slave of the loader proof returns ARLEN + 1 beats for each burst, in order, with RLAST
+  on the last one. Its latency, RVALID gaps, data and responses are free.
+* The loader proof takes the CRC result as a free value and the table contents as free data, so
+  it proves control and accounting, not the CRC arithmetic.
+* The ``view_seq`` prove task replaces the loader by its contract. Every rule of that contract
+  is proved in the ``loader`` task, and the ``view_seq`` loader task runs the real loader.
+* The ``out_pack`` proof replaces the lanes by an environment that returns each issued result
+  once, in any order. The ``credits`` and ``progress`` proofs run the real lanes, with
+  coefficients, map entries and pixel data free.
+* The ``progress`` proof holds TREADY high and assumes that the record of a view is present once
+  a later pixel has reached the distributor, because the next header has closed the view by
+  then.
+
+Limits
+------
+
+* Each proof covers the sizes in its row. The default build is proved only for the ingress.
+* The ``progress`` bound starts at the issue to a lane. The wait in the distributor queue before
+  the issue is checked only in simulation.
+* The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
+  rename stops them at elaboration.
+* Liveness is proved only as the two bounds above. The ingress rules are safety properties.
