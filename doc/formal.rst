@@ -75,6 +75,14 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - as ``credits``
      - smtbmc, induction depth 2, unbounded
      - 37
+   * - ``input_wait``
+     - pmd_distrib, pmd_horner_array, pmd_out_pack
+     - with TREADY high, a pixel is issued to a lane at most MAP_LATENCY + 4 x (ROUNDS(MAX_DEGREE)
+       x LANES + COEF_LATENCY + 8) cycles after it enters the distributor, with four pixels of
+       queue at most ahead of it
+     - as ``credits``
+     - smtbmc, induction depth 2, unbounded
+     - 31
    * - ``loader`` (prove)
      - pmd_cal_loader, pmd_cal_fetch, pmd_cal_sink, pmd_cal_groups
      - at most four bursts outstanding; every AR is at most 16 beats, crosses no 4 KB page and
@@ -103,7 +111,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - smtbmc cover, depth 20 to 30
      - 20
 
-``make formal`` took 2 min 20 s in all.
+``make formal`` took about 3 min in all.
 
 Harness assumptions
 -------------------
@@ -132,8 +140,15 @@ Limits
 ------
 
 * Each proof covers the sizes in its row. The default build is proved only for the ingress.
-* The ``progress`` bound starts at the issue to a lane. The wait in the distributor queue before
-  the issue is checked only in simulation.
+* The two bounds of ``input_wait`` and ``progress`` add up to a bound from the distributor input
+  to the output beat (172 cycles at the proof size and 648 at the default build), which the
+  assertion ``pixel_progress_from_input`` of ``pmd_top`` checks in simulation. The bound is loose:
+  the longest wait before issue that a cover run reached at the proof size is 19 cycles against
+  the 126 proved. Credits, not only lanes, can hold a ready pixel even with TREADY high, when
+  epochs of different degrees are in flight.
+* The wait from the input stream to the distributor is not proved. The ingress and the front end
+  are valid/ready stages that take BINS + 3 cycles a pixel, and their rates are checked by the
+  throughput test.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
 * Liveness is proved only as the two bounds above. The ingress rules are safety properties.

@@ -235,6 +235,46 @@ module pmd_distrib
 
   issue_from_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_fire |-> count_q != '0);
+
+  // Input to issue: the pixel and each one ahead of it wait at most ISSUE_GAP once ready, which
+  // is one pixel latency at the highest degree and five cycles for the packer to return a
+  // credit. Only the packer can tell whether the output held the credits back, so a pixel whose
+  // wait saw a ready head and a ready lane without a credit is not checked here.
+  localparam int unsigned ISSUE_GAP = 32'(times(rows(CFG), LANES)) + COEF_LATENCY + 8;
+  localparam int unsigned ISSUE_WAIT_BOUND = MAP_LATENCY + 32'(times(QUEUE_DEPTH, ISSUE_GAP));
+
+  logic [           31:0]       cycle_q;
+  logic [QUEUE_DEPTH-1:0][31:0] accept_cycle_q;
+  logic                         starved_q;
+  logic [           31:0]       starved_cycle_q;  // last cycle an issue was refused for credit
+  logic [           31:0]       head_accept_cycle;
+
+  assign head_accept_cycle = accept_cycle_q[read_ptr_q];
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      accept_cycle_q[write_ptr_q] <= cycle_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q         <= '0;
+      starved_q       <= 1'b0;
+      starved_cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (head_ready && (lane_ready_i != '0) && (credit_q == '0)) begin
+        starved_q       <= 1'b1;
+        starved_cycle_q <= cycle_q;
+      end
+    end
+  end
+
+  issue_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_fire && !(starved_q && starved_cycle_q >= head_accept_cycle)
+      |-> cycle_q - head_accept_cycle <= ISSUE_WAIT_BOUND);
 `endif
 
 endmodule

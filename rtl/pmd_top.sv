@@ -647,6 +647,46 @@ module pmd_top
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_issue)
       |-> cycle_q - oldest_issue <= PROGRESS_BOUND);
 
+  // Distributor input to output beat, the sum of the distributor's input-to-issue bound and the
+  // issue-to-beat bound above, with the output never held from the input handshake on.
+  localparam int unsigned DISTRIB_QUEUE = 4;  // distributor queue depth
+  localparam int unsigned ISSUE_GAP = FETCH_MAX + COEF_LATENCY + 8;
+  localparam int unsigned ISSUE_WAIT_BOUND = MAP_LATENCY + 32'(times(DISTRIB_QUEUE, ISSUE_GAP));
+  localparam int unsigned INPUT_PROGRESS_BOUND = ISSUE_WAIT_BOUND + PROGRESS_BOUND;
+  localparam int unsigned ENTERED_DEPTH = LANES << 2;  // holds the queue and every credit
+
+  logic [ENTERED_DEPTH-1:0][31:0] input_cycle_q;
+  logic [$clog2(ENTERED_DEPTH)-1:0] entered_q;
+  logic [$clog2(ENTERED_DEPTH)-1:0] left_q;
+  logic [31:0] oldest_input;
+
+  assign oldest_input = input_cycle_q[left_q];
+
+  always_ff @(posedge clk_i) begin
+    if (clean_valid && clean_ready) begin
+      input_cycle_q[entered_q] <= cycle_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= '0;
+      left_q    <= '0;
+    end else begin
+      if (clean_valid && clean_ready) begin
+        entered_q <= entered_q + 1'b1;
+      end
+      if (pixel_done) begin
+        left_q <= left_q + 1'b1;
+      end
+    end
+  end
+
+  pixel_progress_from_input :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      pixel_done && !(stalled_q && stall_cycle_q >= oldest_input)
+      |-> cycle_q - oldest_input <= INPUT_PROGRESS_BOUND);
+
   // TABLE OWNERSHIP
   table_write_owned :
   assert property (@(posedge clk_i) disable iff (!rst_n)

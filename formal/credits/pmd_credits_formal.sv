@@ -3,7 +3,8 @@ module pmd_credits_formal
   import pmd_pkg::*;
 #(
     parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT,
-    parameter bit PROGRESS = 1'b0
+    parameter bit PROGRESS = 1'b0,
+    parameter bit INPUT_WAIT = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -476,7 +477,7 @@ module pmd_credits_formal
   assign later_pixel = in_valid_i || (u_distrib.count_q != '0) || (in_lanes_q != '0)
       || (u_out_pack.occupied_q != '0);
 
-  if (PROGRESS) begin : g_progress
+  if (PROGRESS || INPUT_WAIT) begin : g_progress
     assign m_axis_tready = 1'b1;
     assign rec_valid = rec_valid_i || (rec_ready && later_pixel);
   end else begin : g_safety
@@ -547,6 +548,127 @@ module pmd_credits_formal
                 assert (timer_q[lane][set] > age_q);
               end
             end
+          end
+        end
+      end
+    end
+  end
+
+  // INPUT WAIT
+  // A ready head waits at most GAP cycles for a lane and a credit. After a whole pixel latency
+  // without an issue the lanes are empty, so every phase finds a lane ready, and the packer
+  // returns a credit within four more cycles (one trailer, one beat, the credit register).
+  localparam int unsigned LATENCY_MAX = FETCH_MAX + RESULT_DELAY;
+  localparam int unsigned GAP = LATENCY_MAX + 5;
+  localparam int unsigned AHEAD_MAX = QUEUE_DEPTH - 1;
+  localparam int unsigned READY_AGE = MAP_LATENCY + 1;  // input to group in the queue
+  localparam int unsigned WAIT_SLACK = READY_AGE + 32'(times(AHEAD_MAX, GAP));
+  localparam int unsigned WAIT_BOUND = MAP_LATENCY + 32'(times(QUEUE_DEPTH, GAP));
+
+  if (INPUT_WAIT) begin : g_input_watch
+    logic [        7:0] wait_q;  // cycles the ready head has waited since the last issue
+    logic               watching_q;
+    logic [  SEQ_W-1:0] watched_seq_q;
+    logic [        7:0] age_q;
+    logic               watched_issue;
+    logic [  SEQ_W-1:0] ahead;
+    logic [QUEUE_W-1:0] watched_entry;
+
+    assign watched_issue = issue_fire && (u_distrib.head_pixel.tag.seq == watched_seq_q);
+    assign ahead = SEQ_W'(watched_seq_q - next_issue);
+    assign watched_entry = QUEUE_W'(u_distrib.read_ptr_q + QUEUE_W'(ahead));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (issue_fire || !u_distrib.head_ready) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        watching_q    <= 1'b0;
+        watched_seq_q <= '0;
+        age_q         <= '0;
+      end else if (!watching_q) begin
+        if (accept && watch_i) begin
+          watching_q    <= 1'b1;
+          watched_seq_q <= seq_q;
+          age_q         <= 8'd1;
+        end
+      end else begin
+        age_q <= age_q + 1'b1;
+        if (watched_issue) begin
+          watching_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && started_q) begin
+        // head wait
+        assert (32'(wait_q) < GAP);
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          for (int unsigned set = 0; set < 2; set++) begin
+            if (timed_q[lane][set]) begin
+              assert (timer_q[lane][set] >= wait_q);
+            end
+          end
+        end
+        if (32'(wait_q) > LATENCY_MAX) begin
+          assert (timed_q == '0);
+          assert (u_distrib.credit_q != '0 || out_pixel || u_out_pack.occupied_q[u_out_pack.head_q]);
+        end
+        if (32'(wait_q) > LATENCY_MAX + 1) begin
+          assert (u_distrib.credit_q != '0 || out_pixel
+              || (u_out_pack.occupied_q[u_out_pack.head_q] && !trailer_next));
+        end
+        if (32'(wait_q) > LATENCY_MAX + 2) begin
+          assert (u_distrib.credit_q != '0 || out_pixel);
+        end
+        if (32'(wait_q) > LATENCY_MAX + 3) begin
+          assert (u_distrib.credit_q != '0);
+        end
+
+        // lookup order
+        for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          if (in_queue[entry]) begin
+            assert (u_distrib.group_valid_q[entry]
+                || (u_distrib.lookup_valid_q[0] && u_distrib.lookup_ptr_q[0] == QUEUE_W'(entry))
+                || (u_distrib.lookup_valid_q[1] && u_distrib.lookup_ptr_q[1] == QUEUE_W'(entry)));
+          end
+        end
+        if (u_distrib.lookup_valid_q[0]) begin
+          assert (u_distrib.lookup_ptr_q[0] == QUEUE_W'(u_distrib.write_ptr_q - 1'b1));
+        end
+        if (u_distrib.lookup_valid_q[1]) begin
+          assert (u_distrib.lookup_ptr_q[1]
+              == QUEUE_W'(u_distrib.write_ptr_q - 1'b1 - QUEUE_W'(u_distrib.lookup_valid_q[0])));
+        end
+
+        // watched pixel, which each pixel ahead of it delays by GAP cycles at most
+        if (watching_q) begin
+          assert (age_q != '0 && 32'(age_q) <= WAIT_BOUND);
+          assert ((QUEUE_W + 1)'(ahead) < u_distrib.count_q);
+          for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+            if (in_queue[entry]
+                && QUEUE_W'(QUEUE_W'(entry) - u_distrib.read_ptr_q) < QUEUE_W'(ahead)) begin
+              assert (u_distrib.group_valid_q[entry] || (age_q == 8'd1
+                  && u_distrib.lookup_valid_q[1] && u_distrib.lookup_ptr_q[1] == QUEUE_W'(entry)));
+            end
+          end
+          if (age_q == 8'd1) begin
+            assert (u_distrib.lookup_valid_q[0] && u_distrib.lookup_ptr_q[0] == watched_entry);
+          end
+          if (age_q == 8'd2) begin
+            assert (u_distrib.lookup_valid_q[1] && u_distrib.lookup_ptr_q[1] == watched_entry);
+          end
+          if (32'(age_q) >= READY_AGE) begin
+            assert (u_distrib.group_valid_q[watched_entry]);
+            assert (32'(age_q) + 32'(times(32'(ahead), GAP)) <= WAIT_SLACK + 32'(wait_q));
           end
         end
       end
