@@ -24,11 +24,11 @@ Target                  What it runs
 ======================= =============================================================
 
 Timing comes from the synthesis tool's estimate of the layout (wires, clock tree and port
-buffers), which is what it builds against. Its plain path report times unbuffered nets by fan-out
-alone, before any repair, and gives several nanoseconds of false negative slack on the table write
-bus, so we do not use it. The synthesis tool trades all spare time for area, so slacks of a few
-picoseconds are the expected result of a met clock, not a warning. No margin for layout is added
-in the constraints.
+buffers), which is what it builds against, at high effort. Its plain path report times unbuffered
+nets by fan-out alone, before any repair, and gives several nanoseconds of false negative slack on
+the table write bus, so we do not use it. The synthesis tool trades all spare time for area, so a
+slack of a few picoseconds is the expected result of a met clock, not a warning. No margin for
+layout is added in the constraints, and the routed layout below decides timing.
 
 Constraints
 -----------
@@ -60,22 +60,24 @@ Whole block, flat build:
 =================================== =============== ========================
 Figure                              Value           Measured by
 =================================== =============== ========================
-Worst slack (layout estimate)       +4 ps           ``make synth``
-Latest path                         APB decode      ``make synth``
-                                    (``paddr`` to
-                                    ``pslverr``)
-Cells                               52,104          ``make synth``
-Total area                          41,202 um2      ``make synth``
-Standard-cell area                  7,078 um2       ``make synth``
+Worst slack (layout estimate)       0 ps (met)      ``make synth``
+Latest path                         ``m_axis_tready`` ``make synth``
+                                    to the view
+                                    statistics
+                                    counters
+Cells                               50,008          ``make synth``
+Total area                          41,107 um2      ``make synth``
+Standard-cell area                  6,984 um2       ``make synth``
 Macro area                          34,123 um2      ``make synth``
-Flops                               10,893          ``make synth``
+Flops                               10,919          ``make synth``
 Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
 =================================== =============== ========================
 
-The sequential cells take 3,426 um2 of the standard-cell area. The latest path runs from the APB
-address through the register decode to ``s_apb_pslverr``, inside the port budgets. The 24 x 17
-multiply of a Horner lane follows at +20 ps. These slacks move by some 15 ps between builds of
-nearly the same text, because the synthesis tool draws the cells anew.
+The sequential cells take 3,436 um2 of the standard-cell area. By the synthesis tool's own guess
+without loads, a build for speed would have some 630 ps to spare, so the small slack is area
+traded for time. At medium effort the same text gave 52,156 cells and 41,199 um2 and missed the
+estimate by 1 ps, which is why the script runs at high effort. The slack moves by some 15 ps
+between builds of nearly the same text, because the synthesis tool draws the cells anew.
 
 Macros (``make synth``):
 
@@ -188,24 +190,24 @@ Target                    What it runs                                  Result  
                           eight control outputs checked on each
                           falling edge from the release of the
                           internal reset
-``make equivalence``      netlist against the RTL, macros compared at   equivalent      1 min
+``make equivalence``      netlist against the RTL, macros compared at   equivalent      3 min
                           their pins, budget 1,800 s                    (exit 0)
-``make gatesim``          top-level test ``first_load_back_to_back``    pass            14 min
+``make gatesim``          top-level test ``first_load_back_to_back``    pass            27 min
                           with the reference model as scoreboard
 ========================= ============================================= =============== =========
 
-The ``xreset`` and ``equivalence`` results are those of the default build at 52,104 cells,
-before the ingress change below, and the ``gatesim`` result is that of the 52,428-cell build
-after it. The run times include the synthesis, and the equivalence checker itself took 35 s.
+All three results are those of the 50,008-cell netlist of the current text. The run times include
+the synthesis, and the equivalence checker itself took under 2 min.
 
 The equivalence proof holds under these conditions, which the checker names in its verdict:
 
 * Both designs start from four clocks of ``rst_ni`` low, and registers are paired freely, not one
   to one.
-* An x of the RTL may take any value. The RTL holds x where a read of the bad-pixel map's macro
-  data can pass the end of its one-entry array (SV-276, see the elaboration warnings below).
-  With x held to one value (``golden_x: free``) the checker gave no answer within a budget of
-  1,500 s (exit 2) on the 64,816-cell build of the previous text.
+* An x of the RTL may take any value (``golden_x: dont_care``). With x held to one value
+  (``golden_x: free``) the checker gave no answer within a budget of 1,500 s (exit 2) on the
+  64,816-cell build of an earlier text, when the RTL still held x where a read of the bad-pixel
+  map could pass the end of its one-entry array. That read is gone, and the stricter setting
+  has not been tried again.
 * The control rule is off, so glitches on clocks and resets are not looked for. With it on, the
   checker found no partner in the RTL for the second flop of the reset synchronizer and gave no
   answer (exit 2), also with plain controls.
@@ -354,7 +356,5 @@ Not run, or not judged:
 Known issues
 ------------
 
-* The figures rest on the synthesis estimate. No layout has been run, so the slack after placement
-  and clock-tree synthesis is not known.
-* The recovery checks of the internal reset meet by the estimate (least +19 ps in
-  ``make synth-units``), which assumes the reset tree that layout will build.
+* The Units table is from an earlier text (see its note), and the flat build is the reference
+  for area and timing.
