@@ -61,7 +61,7 @@ Whole block, flat build:
 Figure                              Value           Measured by
 =================================== =============== ========================
 Worst slack (layout estimate)       0 ps (met)      ``make synth``
-Latest path                         ``m_axis_tready`` ``make synth``
+Latest path                         output TREADY   ``make synth``
                                     to the view
                                     statistics
                                     counters
@@ -234,10 +234,12 @@ minimum and maximum delay and ``rst_ni`` keeps its false path. The target runs o
 =================== ==========================================================================
 Setting             Value
 =================== ==========================================================================
-Floorplan           50% core utilization, square core of 289.4 x 289.2 um
+Floorplan           core of 204.7 x 262.4 um (``CORE_AREA``), 1.08 um inside the die, 80.0%
+                    utilization
 Macros              36 ``fakeram_256x64`` and 34 ``fakeregfile_128x64``, LEF and Liberty from the
                     platform, 2 um halo
-Macro placement     ``syn/pnr_macros.tcl``, columns on a 0.432 um grid in x
+Macro placement     ``syn/pnr_macros.tcl``, pairs of columns on a 0.432 um grid in x
+Placement density   0.97 (``PLACE_DENSITY``)
 Corners             WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), each with the macro
                     libraries, which have a single corner
 Hold repair         the flow's own, with no margin of ours
@@ -255,11 +257,75 @@ wired to a flop, the violations came and went with the x position of the macro a
 column whose position lay on a 0.432 um grid from the core edge routed clean. That grid is a
 common multiple of the M3 and M5 track pitches and of the site width.
 
-``syn/pnr_macros.tcl`` therefore places the register files in columns from the left core edge
-with their pins to the right, each facing a 12 um channel of cells, and the RAMs in columns from
-the right edge with their pins to the left. Every position is on the 0.432 um grid. The
-script takes the macros and their sizes from the design, so it follows a change in their count,
-and it has room for eight columns of each kind.
+``syn/pnr_macros.tcl`` therefore places the macros in columns from the bottom core edge, 2 um
+apart, at x positions on the 0.432 um grid from the left core edge. Both macros have all their
+pins on one edge. The register files are mirrored (MY) so that their pins face right, and the RAMs
+keep R0 with their pins to the left, the two orientations that routed clean.
+
+* A register-file column and a RAM column face each other across one channel of cells.
+* Each such pair stands back to back with the next, 2 um apart, inside the halos.
+* The columns left over (here one RAM column) follow at the right, each behind a channel of its
+  own.
+
+The script takes the macros and their sizes from the design and fills each column as high as the
+core allows. It then picks the widest channel on the grid for which every column fits, so the core
+width alone sets the channels. The core height of 262.44 um holds six RAMs or seven register files
+a column, which gives five pairs and one RAM column with six channels of 8.64 um. The cells fill
+only these channels and the strip of about 15 um above the register files, so ``PLACE_DENSITY``
+is set far above the platform's 0.60. The channel rows are shorter than the tap distance, and the
+tap cells that the flow puts at both ends of every row are their only taps.
+
+Floorplan size
+~~~~~~~~~~~~~~
+
+Area comes first for this block, so we shrank the core in steps and kept the smallest that meets
+the sign-off below. Each step was a full ``make pnr``. The first row is the earlier result, and the
+next three ran on the 52,156-cell netlist of the synthesis at medium effort. The others ran on the
+50,008-cell netlist of the current text.
+
+============= ========= ========== ===== ======= ========== ========= ============================
+Core (um)     Columns   Channels   Util. Density WC setup   BC hold   Result
+============= ========= ========== ===== ======= ========== ========= ============================
+289.4 x 289.2 by kind   12 and 6   51.3% 0.60    +236.7 ps  +19.9 ps  passes
+264.2 x 264.1 by kind   12 and 6   61.5% 0.60    +288.8 ps  +12.1 ps  passes
+226.8 x 262.4 paired    12.096     72.6% 0.70    +180.7 ps  +14.4 ps  passes
+220.2 x 262.4 paired    11.232     74.7% 0.75    +192.3 ps  +18.6 ps  routed, timed, proof stopped
+215.0 x 262.4 paired    10.368     76.6% 0.80    +221.6 ps  +13.9 ps  passes
+212.4 x 262.4 paired    9.936      77.3% 0.85    +92.2 ps   +8.8 ps   passes
+209.8 x 262.4 paired    9.504      78.6% 0.90    +66.2 ps   +12.7 ps  passes
+207.3 x 262.4 paired    9.072      79.3% 0.95    +75.9 ps   +4.2 ps   passes
+204.7 x 262.4 paired    8.640      80.0% 0.97    +72.5 ps   +12.1 ps  passes, chosen
+202.1 x 262.4 paired    8.208      80.1% 0.98    -14,571 ps -84.2 ps  fails, timing not repaired
+                                                 (global    (global
+                                                 route)     route)
+202.1 x 262.4 paired,   9.072      81.2% 0.95    -88.3 ps   +5.1 ps   fails, 60 router violations
+              0.56 um                            (global    (global
+              apart                              route)     route)
+============= ========= ========== ===== ======= ========== ========= ============================
+
+Channels are in um. The first two rows are the placement of the previous script at a core
+utilization of 50% and 60%, with the register files in columns from the left edge behind 12 um
+channels and the RAMs in columns from the right edge behind 6 um channels. At 65% that square core
+(about 254 um) holds only five RAMs a column, and its eight RAM columns and five register-file
+columns with their channels would need at least 278 um of width, so we did not run it. Paired
+columns need six channels for the eleven columns where that placement needs eleven. The run at
+220.2 um was stopped during its proof, once the next step had passed.
+
+The two failed sizes:
+
+* At 8.208 um channels the hold repair after the clock tree found the rows full and left
+  -216 ps of hold slack, and the repair after global route could not buffer the table write bus
+  (-14,571 ps of WC setup slack from ``u_cal_loader`` to a coefficient-bank macro). We stopped
+  the run in detailed route, since that cannot mend either.
+* With the pairs 0.56 um apart instead of 2 um, the same core keeps channels of 9.072 um. The router
+  then left 60 spacing violations on M4 at the pins of the second register-file column, and the
+  flow stopped at the extraction of the final report. WC setup was already -88.3 ps after global
+  route, on ``m_axis_tready`` to the view statistics counters.
+
+The block is now bound by its channels. Of the 204.7 um of width, 142 um are macros, 8 um are
+back-to-back gaps and 52 um are channels, of which 24 um are halos. Each 0.432 um taken off the
+channels saves 2.6 um of width but also takes about 680 um2 of cell rows, and at 8.64 um the
+global placer already finds the free rows 86% full before repair adds its buffers.
 
 How the figures are measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,23 +349,23 @@ prints the figures after global route also when the flow stops before its final 
 Results
 ~~~~~~~
 
-The default build at 52,156 cells meets the sign-off, and the routed netlist is equivalent to the
-RTL.
+The default build at 50,008 cells meets the sign-off in the core of 204.7 x 262.4 um, and the
+routed netlist is equivalent to the RTL.
 
 =========================== ============= ============= ==============
 Figure                      After global  Sign-off      Measured by
                             route
 =========================== ============= ============= ==============
-WC setup slack              +229.7 ps     +236.7 ps     ``make pnr``
-WC hold slack               +49.9 ps      +53.5 ps      ``make pnr``
-BC setup slack              +620.6 ps     +629.4 ps     ``make pnr``
-BC hold slack               +20.1 ps      +19.9 ps      ``make pnr``
+WC setup slack              +34.1 ps      +72.5 ps      ``make pnr``
+WC hold slack               +0.3 ps       +29.8 ps      ``make pnr``
+BC setup slack              +662.7 ps     +659.7 ps     ``make pnr``
+BC hold slack               +4.2 ps       +12.1 ps      ``make pnr``
 Unrouted nets                             0             ``make pnr``
 Router violations                         0             ``make pnr``
-Core area                   83,697 um2    83,697 um2    ``make pnr``
+Core area                   53,711 um2    53,711 um2    ``make pnr``
 Macro area                  34,831 um2    34,831 um2    ``make pnr``
-Standard-cell area          8,119 um2     8,119 um2     ``make pnr``
-Utilization                 51.3%         51.3%         ``make pnr``
+Standard-cell area          8,122 um2     8,122 um2     ``make pnr``
+Utilization                 80.0%         80.0%         ``make pnr``
 Routed equivalence                        equivalent    ``make pnr``
                                           (exit 0)
 =========================== ============= ============= ==============
@@ -309,17 +375,17 @@ The worst paths at sign-off:
 =========== ================================================================================
 Check       Path
 =========== ================================================================================
-WC setup    multiply stage of Horner lane 1, ``s1_x_q[2]`` to ``s2_value_q[39]``
-WC hold     ``u_log_norm.out_data_q[5]`` to ``u_badpix.look_q[5]``
+WC setup    ``u_horner_array`` lane 5, ``depth_q[0]`` to ``range_q[1]``
+WC hold     ``s_axis_tdata[22]`` to ``u_ingress.view_q[22]``
 BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
-BC hold     ``u_coef_store.read_addr_q[45]`` to the read address of a coefficient-bank macro
+BC hold     ``u_coef_store.read_addr_q[44]`` to the read address of a coefficient-bank macro
 =========== ================================================================================
 
-The reset recovery checks meet by 1,536 ps at WC and the removal checks by 88.9 ps at BC. The
-flow's hold repair was enough at BC, so ``HOLD_SLACK_MARGIN`` is left at its default. The
-standard-cell area includes the buffers and resized cells of repair and the clock tree. Note that
-the utilization leaves out the tap cells, which the flow's own ``report_design_area`` counts
-(52%).
+The reset recovery checks meet by 1,084 ps at WC and the removal checks by 68.4 ps at BC. The
+flow's hold repair was enough at both corners, so ``HOLD_SLACK_MARGIN`` is left at its default.
+The standard-cell area includes the buffers and resized cells of repair and the clock tree. Note
+that the utilization leaves out the tap cells, which the flow's own ``report_design_area`` counts
+(81%).
 
 The routed netlist (``6_final.v``) is proved against the RTL with the job of
 ``make equivalence``, so the conditions listed under the netlist checks hold for it too. The
@@ -330,19 +396,20 @@ Run times of one ``make pnr`` on four threads, with other jobs on the machine:
 ====================================== =========
 Step                                   Time
 ====================================== =========
-Synthesis                              18 s
-Floorplan and macro placement          7 s
-Placement and repair                   31 s
-Clock tree                             14 s
-Global route and repair                15 s
-Detailed route                         34 s
-Fill, GDS merge and final reports      33 s
-Routed equivalence (reference and      2 min 19 s
+Synthesis                              43 s
+Floorplan and macro placement          11 s
+Placement and repair                   59 s
+Clock tree and hold repair             1 min 41 s
+Global route and repair                1 min 39 s
+Detailed route                         1 min 1 s
+Fill, GDS merge and final reports      35 s
+Routed equivalence (reference and      2 min 39 s
 proof)
-Whole target                           5 min 39 s
+Whole target                           10 min 20 s
 ====================================== =========
 
-The flat netlist routes in about three minutes, so it is taken whole and not unit by unit.
+The flat netlist goes through the flow in about six minutes, so it is taken whole and not unit by
+unit.
 
 Not run, or not judged:
 

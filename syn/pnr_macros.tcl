@@ -11,9 +11,7 @@ set core_top [expr { [$core yMax] / $dbu }]
 # cleanly. At other positions it left hundreds of spacing violations between the pin stubs and
 # the macro's own M4 supply straps.
 set x_grid 0.432
-set gap 2.0
-set register_channel 12.0
-set ram_channel 6.0
+set gap 2.0  ;# between macros, inside their halos
 
 proc macro_names { master_name } {
   set names {}
@@ -25,8 +23,8 @@ proc macro_names { master_name } {
   return [lsort -dictionary $names]
 }
 
-proc on_grid { x origin grid } {
-  return [expr { $origin + floor(($x - $origin) / $grid + 1e-6) * $grid }]
+proc up_to_grid { x origin grid } {
+  return [expr { $origin + ceil(($x - $origin) / $grid - 1e-6) * $grid }]
 }
 
 proc master_size { master_name } {
@@ -35,46 +33,105 @@ proc master_size { master_name } {
   return [list [expr { [$master getWidth] / $dbu }] [expr { [$master getHeight] / $dbu }]]
 }
 
-proc place_columns { names height lefts orientation bottom top gap } {
-  set column 0
+proc place_column { names left orientation bottom pitch } {
   set y $bottom
   foreach name $names {
-    if { $y + $height > $top } {
-      incr column
-      set y $bottom
-    }
-    if { $column >= [llength $lefts] } {
-      error "no column left for $name"
-    }
-    place_macro -macro_name $name -location [list [lindex $lefts $column] $y] \
-      -orientation $orientation
+    place_macro -macro_name $name -location [list $left $y] -orientation $orientation
     [[ord::get_db_block] findInst $name] setPlacementStatus LOCKED
-    set y [expr { $y + $height + $gap }]
+    set y [expr { $y + $pitch }]
   }
 }
 
-# REGISTER FILES
-# Columns from the left core edge, pins to the right (MY), each facing a channel of cells.
-set names [macro_names fakeregfile_128x64]
-if { [llength $names] > 0 } {
-  lassign [master_size fakeregfile_128x64] width height
-  set lefts {}
-  for {set column 0} {$column < 8} {incr column} {
-    lappend lefts [on_grid [expr { $core_left + $column * ($width + $register_channel) }] \
-      $core_left $x_grid]
+# COLUMNS
+# Both macros have their pins on one edge. The register files are mirrored (MY) so that their
+# pins face right, and the RAMs keep R0 with their pins to the left. A register-file column and
+# a RAM column face each other across one channel of cells, and each pair stands back to back
+# with the next, so that every channel serves two rows of pins.
+set kinds {}
+foreach {master orientation} {fakeregfile_128x64 MY fakeram_256x64 R0} {
+  set names [macro_names $master]
+  lassign [master_size $master] width height
+  set per_column [expr { int(floor(($core_top - $core_bottom + $gap) / ($height + $gap))) }]
+  if { $per_column < 1 } {
+    error "the core is lower than $master"
   }
-  place_columns $names $height $lefts MY $core_bottom $core_top $gap
+  set columns {}
+  for {set first 0} {$first < [llength $names]} {incr first $per_column} {
+    lappend columns [lrange $names $first [expr { $first + $per_column - 1 }]]
+  }
+  dict set kinds $master [dict create columns $columns width $width \
+    pitch [expr { $height + $gap }] orientation $orientation]
 }
 
-# RAMS
-# Columns from the right core edge, pins to the left (R0).
-set names [macro_names fakeram_256x64]
-if { [llength $names] > 0 } {
-  lassign [master_size fakeram_256x64] width height
-  set lefts {}
-  for {set column 0} {$column < 8} {incr column} {
-    lappend lefts [on_grid [expr { $core_right - $width - $column * ($width + $ram_channel) }] \
-      $core_left $x_grid]
+# Column order from the left edge: pairs first, then the columns left over, each behind its own
+# channel. An item is a column {master names} or a space (channel or gap).
+set register_columns [dict get $kinds fakeregfile_128x64 columns]
+set ram_columns [dict get $kinds fakeram_256x64 columns]
+set pairs [expr { min([llength $register_columns], [llength $ram_columns]) }]
+set items {}
+for {set pair 0} {$pair < $pairs} {incr pair} {
+  if { $pair > 0 } {
+    lappend items gap
   }
-  place_columns $names $height $lefts R0 $core_bottom $core_top $gap
+  lappend items [list fakeregfile_128x64 [lindex $register_columns $pair]] channel \
+    [list fakeram_256x64 [lindex $ram_columns $pair]]
+}
+foreach names [lrange $ram_columns $pairs end] {
+  lappend items channel [list fakeram_256x64 $names]
+}
+foreach names [lrange $register_columns $pairs end] {
+  lappend items gap [list fakeregfile_128x64 $names] channel
+}
+
+# CHANNEL WIDTH
+# The widest channel on the grid that still fits every column in the core.
+proc column_lefts { items kinds channel gap origin grid } {
+  set x $origin
+  set lefts {}
+  foreach item $items {
+    switch -- $item {
+      channel { set x [expr { $x + $channel }] }
+      gap { set x [expr { $x + $gap }] }
+      default {
+        set x [up_to_grid $x $origin $grid]
+        lappend lefts $x
+        set x [expr { $x + [dict get $kinds [lindex $item 0] width] }]
+      }
+    }
+  }
+  return [list $lefts $x]
+}
+
+set channels [llength [lsearch -all -exact $items channel]]
+set fixed 0.0
+foreach item $items {
+  switch -- $item {
+    channel {}
+    gap { set fixed [expr { $fixed + $gap }] }
+    default { set fixed [expr { $fixed + [dict get $kinds [lindex $item 0] width] }] }
+  }
+}
+set channel [expr { floor(($core_right - $core_left - $fixed) / $channels / $x_grid) * $x_grid }]
+while { 1 } {
+  lassign [column_lefts $items $kinds $channel $gap $core_left $x_grid] lefts right
+  if { $right <= $core_right + 1e-6 } {
+    break
+  }
+  set channel [expr { $channel - $x_grid }]
+}
+if { $channel < 2 * $gap + $x_grid } {
+  error "the core is too narrow for the macro columns"
+}
+puts [format "Macro columns: %d, channels of %.3f um" [llength $lefts] $channel]
+
+# PLACEMENT
+set column 0
+foreach item $items {
+  if { $item in {channel gap} } {
+    continue
+  }
+  lassign $item master names
+  place_column $names [lindex $lefts $column] [dict get $kinds $master orientation] \
+    $core_bottom [dict get $kinds $master pitch]
+  incr column
 }
