@@ -45,9 +45,9 @@ BINS 6, LANES 4 and LANES 16 builds.
      - branches hit
      - %
    * - rtl/pmd_badpix.sv
-     - 50/50
+     - 53/53
      - 100.0
-     - 23/23
+     - 27/27
      - 100.0
    * - rtl/pmd_cal_fetch.sv
      - 50/50
@@ -60,9 +60,9 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 19/19
      - 100.0
    * - rtl/pmd_cal_loader.sv
-     - 236/236
+     - 246/246
      - 100.0
-     - 73/73
+     - 75/75
      - 100.0
    * - rtl/pmd_cal_sink.sv
      - 59/59
@@ -80,9 +80,9 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 3/3
      - 100.0
    * - rtl/pmd_distrib.sv
-     - 70/70
+     - 83/83
      - 100.0
-     - 28/28
+     - 34/34
      - 100.0
    * - rtl/pmd_fifo.sv
      - 17/17
@@ -100,14 +100,14 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 180/182
      - 98.9
    * - rtl/pmd_ingress.sv
-     - 138/138
+     - 158/158
      - 100.0
-     - 53/54
-     - 98.1
+     - 63/64
+     - 98.4
    * - rtl/pmd_log_norm.sv
-     - 69/69
+     - 72/72
      - 100.0
-     - 31/31
+     - 37/37
      - 100.0
    * - rtl/pmd_log_table.sv
      - 292/292
@@ -120,9 +120,9 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 19/19
      - 100.0
    * - rtl/pmd_out_pack.sv
-     - 65/65
+     - 89/89
      - 100.0
-     - 25/25
+     - 35/35
      - 100.0
    * - rtl/pmd_pkg.sv
      - 14/14
@@ -140,14 +140,14 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 8/8
      - 100.0
    * - rtl/pmd_rate_corr.sv
-     - 151/151
+     - 142/142
      - 100.0
-     - 69/69
+     - 68/68
      - 100.0
    * - rtl/pmd_regs.sv
-     - 160/160
+     - 170/170
      - 100.0
-     - 28/28
+     - 31/31
      - 100.0
    * - rtl/pmd_reset_sync.sv
      - 5/5
@@ -164,15 +164,20 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 100.0
      - 18/18
      - 100.0
+   * - rtl/pmd_top.sv
+     - 36/36
+     - 100.0
+     - 20/20
+     - 100.0
    * - rtl/pmd_view_seq.sv
      - 57/57
      - 100.0
      - 27/27
      - 100.0
    * - total
-     - 1785/1786
+     - 1895/1896
      - 99.9
-     - 788/791
+     - 848/851
      - 99.6
 
 The run took 7 minutes on 8 cores with all five models rebuilt, on a machine that was shared
@@ -226,7 +231,8 @@ Each exclusion is listed in ``dv/coverage_exclusions.txt`` with its reason. Ther
 * the default branch of the loader's list state machine, whose state register only takes the
   eleven named states.
 
-They remove 160 instrumented lines. The report fails if an excluded line is ever reached.
+The 20 exclusions remove 144 instrumented lines. The report fails if an excluded line is ever
+reached.
 
 Missed lines
 ------------
