@@ -649,10 +649,6 @@ module pmd_top
 
   // Distributor input to output beat, the sum of the distributor's input-to-issue bound and the
   // issue-to-beat bound above, with the output never held from the input handshake on.
-  localparam int unsigned DISTRIB_QUEUE = 4;  // distributor queue depth
-  localparam int unsigned ISSUE_GAP = FETCH_MAX + COEF_LATENCY + 8;
-  localparam int unsigned ISSUE_WAIT_BOUND = MAP_LATENCY + 32'(times(DISTRIB_QUEUE, ISSUE_GAP));
-  localparam int unsigned INPUT_PROGRESS_BOUND = ISSUE_WAIT_BOUND + PROGRESS_BOUND;
   localparam int unsigned ENTERED_DEPTH = LANES << 2;  // holds the queue and every credit
 
   logic [ENTERED_DEPTH-1:0][31:0] input_cycle_q;
@@ -685,7 +681,7 @@ module pmd_top
   pixel_progress_from_input :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_input)
-      |-> cycle_q - oldest_input <= INPUT_PROGRESS_BOUND);
+      |-> cycle_q - oldest_input <= u_distrib.ISSUE_WAIT_BOUND + PROGRESS_BOUND);
 
   // TABLE OWNERSHIP
   table_write_owned :
