@@ -113,6 +113,9 @@ $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotat
 include dv/top/tests.mk
 include dv/top/tests_errors.mk
 include dv/top/tests_macros.mk
+include dv/top/tests_resets.mk
+include dv/top/tests_concurrency.mk
+include dv/top/tests_soak.mk
 
 # A small build whose images start on 4 KB pages with fewer than 16 beats, where the loader once
 # issued full 16-beat bursts. Its defines have no coverage form, so it stays out of dv/top/tests.mk.

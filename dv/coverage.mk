@@ -82,6 +82,9 @@ top_test = $(if $(strip $(5:+verilator+%=)),$(error coverage: no Verilator form 
 sim_random_state = +verilator+rand+reset+2 +verilator+seed+$(1)
 include dv/top/tests.mk
 include dv/top/tests_errors.mk
+include dv/top/tests_resets.mk
+include dv/top/tests_concurrency.mk
+include dv/top/tests_soak.mk
 $(eval top_test = $(value coverage_saved_top_test))
 $(eval sim_random_state = $(value coverage_saved_random_state))
 
