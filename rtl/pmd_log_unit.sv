@@ -186,17 +186,21 @@ module pmd_log_unit
   assign out_tag_o    = out_tag_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // verilator lint_off UNUSEDSIGNAL
   logic product_high_bits;
   // verilator lint_on UNUSEDSIGNAL
   assign product_high_bits = |product[PRODUCT_W-1:PRODUCT_KEEP_W];
 
+  a_product_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> !product_high_bits)
   else $error("log interpolation product overflows its kept width");
 
+  a_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(out_valid_o))
   else $error("log output valid changed while held");
 
+  a_output_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i && out_valid_o |=> $stable(
       out_value_o
   ) && $stable(
@@ -204,7 +208,9 @@ module pmd_log_unit
   ))
   else $error("log output changed while held");
 
+  a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o))
   else $error("log output valid unknown");
+`endif
 
 endmodule

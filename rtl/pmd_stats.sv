@@ -147,13 +147,17 @@ module pmd_stats
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  a_beat_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(beat_i))
   else $error("output beat strobe unknown");
 
   for (genvar f = 0; f < FLAG_COUNT; f++) begin : g_flag_check
+    a_flag_count_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      flag_count_q[f] <= BEAT_COUNT_W'(CFG.PIXELS_MAX))
     else $error("more pixel beats in a view than PIXELS_MAX");
   end
+`endif
 
 endmodule
