@@ -186,7 +186,7 @@ All ports are synchronous to ``clk_i``. Inputs are sampled on its rising edge.
    * - m_axi_rid
      - in
      - ID_W
-     - ignored
+     - must be 0, the ID of every request, and is not checked
    * - m_axi_rdata
      - in
      - 64
@@ -303,8 +303,8 @@ A pixel beat has TUSER = 0 and carries the unsigned 16-bit count of bin b at
 
 ``s_axis_tready`` is high only when CTRL.ENABLE = 1, STATUS.CALIBRATED = 1 and
 the ingress can take the beat. Nothing is lost while it is low. A header beat
-is further held while the view before it is being padded, while the record
-FIFO has no room, and while STATUS.HOLD is set.
+is further held while the view before it is being padded, while that view
+waits for room in the record FIFO, and while STATUS.HOLD is set.
 
 Views
 ~~~~~
@@ -370,7 +370,7 @@ View active
 
 A view is active from the cycle its header beat (the TUSER beat below BINS 4)
 is accepted until the cycle its last pixel or pad is handed to the count-rate
-stage. A view that has all its PPV pixels but has not yet been closed is open
+stage, that cycle included. A view that has all its PPV pixels but has not yet been closed is open
 but no longer active. STATUS.VIEW_ACTIVE shows this state. A commit takes
 effect at once only while no view is active (see Calibration).
 
@@ -381,7 +381,8 @@ When a view closes, its record is pushed into a four-entry FIFO towards the
 output. The record holds the view number, the received count and the summary
 bits TRUNCATED, OVERLONG, SEQ_GAP, FLUX_FAULT and NEW_CALIBRATION. The received
 count is the number of pixel beats accepted in the view, cut beats included,
-saturated at 0xFFFF. A header that would close a view is held until the FIFO has
+saturated at 0xFFFF. The flux beat of a two-beat header is part of the header
+and is not counted. A header that would close a view is held until the FIFO has
 room. A timeout close takes effect when the timeout expires, and only the push
 of the view's record, after any pads, waits for room. A pixel beat that arrives
 during those pads or that wait finds no view open and is an orphan, not a cut
@@ -626,7 +627,19 @@ cycle, and that transfer takes its own wait state.
 
 PSTRB selects the bytes of a write, and the merged word is range-checked.
 Bits outside the listed fields are ignored on write and read as 0. Write-only
-bits read as 0.
+bits read as 0. An access that ends with PSLVERR returns PRDATA 0.
+
+Status bits, counters and IRQ_STATUS bits change at the clock edge after the
+handshake or event that causes them, so a read whose first access cycle is the
+cycle of that handshake still returns the old value. Three orders between
+fields are fixed:
+
+* STATUS.EPOCH and STATUS.CALIBRATED change at the commit edge, and
+  IRQ_STATUS.COMMIT_DONE is set one edge later.
+* LOAD_STATUS.ERROR and INDEX are written one edge before
+  IRQ_STATUS.LOAD_ERROR is set.
+* LOAD_STATUS.BUSY rises at the second edge after the edge that completes the
+  START write.
 
 PSLVERR is returned in the completing cycle, and the access then has no
 effect, for an unmapped offset (read or write), for a write to a read-only
@@ -967,7 +980,9 @@ AXI reads
 
 The loader issues INCR bursts of up to 16 beats of 8 bytes that never cross a
 4 KB boundary, keeps up to four bursts outstanding, always on ARID 0, and
-holds RREADY high. How an image is split into bursts is not specified.
+holds RREADY high. How an image is split into bursts is not specified. A burst
+ends at the beat with RLAST, so the fabric must return exactly ARLEN + 1 beats
+with RLAST on the last.
 
 Checks and error codes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1147,7 +1162,9 @@ Concurrent requests
      - The header is held until the pads are emitted and the view is closed,
        then accepted. It never shifts the padded view.
    * - A header arrives while the record FIFO is full.
-     - The header is held until a trailer frees an entry.
+     - If a view is open, the header closes it and is held until a trailer
+       frees an entry. If no view is open, the header is accepted at once,
+       because the new view's record is pushed only at its own close.
    * - APB writes to staging parameters, DESC_BASE, DESC_COUNT or QUIESCE
        during a list.
      - Writes made before the START write are used. Writes after the list's
