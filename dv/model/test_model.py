@@ -284,6 +284,38 @@ def test_irq_w1c_and_level():
     assert not model.irq and reg(model, IRQ_STATUS) == 1 << IRQ_LOAD_DONE
 
 
+def test_irq_event_at_the_w1c_edge_stays_set():
+    model, _, _ = calibrated_model()
+    orphan = 1 << IRQ_ORPHAN
+
+    # event and W1C at one edge: the bit stays set
+    model.clock(10)
+    model.stream_beat(pixel_word([500] * 4), 0)
+    model.apb_write(IRQ_STATUS, orphan)
+    assert model.irq_status & orphan
+
+    # W1C at a later edge clears it
+    model.clock(12)
+    model.apb_write(IRQ_STATUS, orphan)
+    assert not model.irq_status & orphan
+
+    # an event one edge before the W1C sets its bit at the W1C edge, and the bit stays set
+    model.clock(13)
+    model.stream_beat(pixel_word([500] * 4), 0)
+    model.clock(14)
+    model.apb_write(IRQ_STATUS, orphan)
+    assert model.irq_status & orphan
+
+    # an event two edges before the W1C is cleared by it
+    model.clock(16)
+    model.apb_write(IRQ_STATUS, orphan)
+    model.clock(17)
+    model.stream_beat(pixel_word([500] * 4), 0)
+    model.clock(19)
+    model.apb_write(IRQ_STATUS, orphan)
+    assert not model.irq_status & orphan and reg(model, ORPHAN_COUNT) == 3
+
+
 def test_statistics_of_a_padded_view():
     model, _, _ = calibrated_model(ppv=4)
     model.stream_beat(header(1), 1)

@@ -357,18 +357,18 @@ class Testbench:
             self.outstanding_reads -= 1
 
     def _place_commit(self, cycle):
-        # The flip happened within the window before the interrupt. A commit with no view active
-        # comes before every beat in the window, and one taken at a header comes before that
-        # header, so the commit goes before the earliest input beat of the window. The model
-        # defers a commit that it sees while a view is active to that view's end.
+        # The flip happened within the window before the interrupt. One taken at a header comes
+        # before that header. One taken with no view active comes after the last pixel of the
+        # view before it, which can still be in the window, and its order against later cut
+        # or orphan beats does not matter, so it goes after every beat of the window.
         first = cycle - COMMIT_WINDOW
         position = len(self.events)
         commit_cycle = cycle - 1
         for index in range(len(self.events) - 1, -1, -1):
-            event_cycle, kind, _ = self.events[index]
+            event_cycle, kind, payload = self.events[index]
             if event_cycle < first:
                 break
-            if kind == "in":
+            if kind == "in" and payload[1]:
                 position = index
                 commit_cycle = event_cycle
         self.events.insert(position, (commit_cycle, "commit", None))
@@ -394,10 +394,13 @@ class Testbench:
                 break
             if kind == "idle":
                 idle += 1
+                idle_cycle = cycle
                 continue
             if idle:
+                model.clock(idle_cycle)
                 model.stream_idle(idle)
                 idle = 0
+            model.clock(cycle)
             if kind == "in":
                 model.stream_beat(payload[0], payload[1])
             elif kind == "stall":
@@ -431,6 +434,7 @@ class Testbench:
                 model.reset()
             self._check_model(cycle, kind)
         if idle:
+            model.clock(idle_cycle)
             model.stream_idle(idle)
 
     def _check_model(self, cycle, kind):

@@ -38,7 +38,8 @@ Usage::
 
 Events are reported in the order the block saw them.  Within one cycle, report the
 stream beats before an APB write of that cycle (a beat accepted in the cycle that
-clears CTRL.ENABLE is legal).  ``commit_observed`` goes before the header beat whose
+clears CTRL.ENABLE is legal), and call ``clock(edge)`` before the events of each edge
+so that a W1C write keeps the IRQ_STATUS bits raised at its own edge.  ``commit_observed`` goes before the header beat whose
 acceptance applied the commit; otherwise it goes where no view is active, or, while a
 view is active, anywhere before the header or timeout that ends it (the model then
 applies it there, and a pixel beat in between is an error).  The idle timeout closes

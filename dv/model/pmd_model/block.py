@@ -131,6 +131,7 @@ class Model:
         self.strict = strict
         self.tables = Tables(self.cfg)
         self.errors = []
+        self.edge = None  # clock edge of the events being reported, once clock() is used
         self.reset()
 
     # RESET
@@ -147,6 +148,8 @@ class Model:
         for m in range(cfg.MATERIALS):
             self.regs[REG_OUT_SHIFT + 4 * m] = 8
         self.irq_status = 0
+        self.edge_events = 0  # IRQ_STATUS bits raised by events of the current edge
+        self.previous_events = 0  # and of the edge before it
         self.counters = {r: 0 for r in (REG_VIEW_COUNT, REG_ORPHAN_COUNT, REG_CUT_COUNT,
                                          REG_GAP_COUNT, REG_TRUNC_COUNT, REG_PIXEL_COUNT)}
         self.stat = {"view": 0, "summary": 0, "flags": [0] * 7,
@@ -217,7 +220,7 @@ class Model:
         if not low <= value <= high:
             return True
         if addr == REG_IRQ_STATUS:
-            self.irq_status &= ~value
+            self.irq_status &= ~(value & ~(self.edge_events | self.previous_events))
         elif addr == REG_LOAD_CTRL:
             self.regs[addr] = value & 2
             if value & 1:
@@ -283,6 +286,19 @@ class Model:
                 return self.stat[key][(addr - base) // 4] & WORD
         return None
 
+    def clock(self, edge):
+        """The events that follow were handshaken at clock edge ``edge`` (increasing numbers).
+
+        An event sets its IRQ_STATUS bit one edge after its handshake, so a W1C write keeps
+        a bit raised by an event of its own edge or of the edge before.  Without calls to
+        this method every event counts as earlier than every write.
+        """
+        if edge != self.edge:
+            following = self.edge is not None and edge == self.edge + 1
+            self.previous_events = self.edge_events if following else 0
+            self.edge = edge
+            self.edge_events = 0
+
     @property
     def irq(self):
         """Expected level of irq_o."""
@@ -305,6 +321,8 @@ class Model:
 
     def _event(self, bit):
         self.irq_status |= 1 << bit
+        if self.edge is not None:
+            self.edge_events |= 1 << bit
 
     def _count(self, reg):
         self.counters[reg] = (self.counters[reg] + 1) & WORD
