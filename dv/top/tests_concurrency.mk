@@ -1,1 +1,13 @@
 # One line a top-level test: run name, build, python module, test function, simulator options.
+$(eval $(call top_test,concurrency.header_during_timeout_pads,default,test_concurrency,test_header_during_timeout_pads,))
+$(eval $(call top_test,concurrency.header_with_record_fifo_full,default,test_concurrency,test_header_with_record_fifo_full,))
+$(eval $(call top_test,concurrency.staging_write_after_first_read,default,test_concurrency,test_staging_write_after_first_read,))
+$(eval $(call top_test,concurrency.irq_event_at_w1c_edge,default,test_concurrency,test_irq_event_at_w1c_edge,))
+$(eval $(call top_test,concurrency.write_at_beat_edge,default,test_concurrency,test_write_at_beat_edge,))
+$(eval $(call top_test,concurrency.load_done_at_header,default,test_concurrency,test_load_done_at_header,))
+$(eval $(call top_test,concurrency.enable_clear_during_pads,default,test_concurrency,test_enable_clear_during_pads,))
+$(eval $(call top_test,concurrency.timeout_below_idle_count,default,test_concurrency,test_timeout_below_idle_count,))
+$(eval $(call top_test,concurrency.stat_read_at_trailer,default,test_concurrency,test_stat_read_at_trailer,))
+$(eval $(call top_test,concurrency.reset_during_apb_write,default,test_concurrency,test_reset_during_apb_write,))
+$(eval $(call top_test,concurrency.apb_outputs_outside_completion,default,test_concurrency,test_apb_outputs_outside_completion,))
+$(eval $(call top_test,concurrency.strobed_start_and_w1c,default,test_concurrency,test_strobed_start_and_w1c,))
