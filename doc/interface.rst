@@ -310,7 +310,7 @@ Views
 ~~~~~
 
 PIXELS_PER_VIEW and ROW_PIXELS are sampled when a header is accepted and hold
-for that view. VIEW_CLOSE_TIMEOUT is compared with its current register value.
+for that view. Below BINS 4 they are sampled with the TUSER beat. VIEW_CLOSE_TIMEOUT is compared with its current register value.
 
 A view is open from the acceptance of its header until it is closed. It is
 closed by the acceptance of the next header, or after VIEW_CLOSE_TIMEOUT
@@ -378,7 +378,9 @@ View record
 ~~~~~~~~~~~
 
 When a view closes, its record is pushed into a four-entry FIFO towards the
-output. The record holds the view number, the received count and the summary
+output. The packer pops the head record when it loads the view's trailer into
+its output register, so the entry is free while the trailer waits on m_axis,
+and up to five records can be held. The record holds the view number, the received count and the summary
 bits TRUNCATED, OVERLONG, SEQ_GAP, FLUX_FAULT and NEW_CALIBRATION. The received
 count is the number of pixel beats accepted in the view, cut beats included,
 saturated at 0xFFFF. The flux beat of a two-beat header is part of the header
@@ -991,7 +993,9 @@ Each descriptor is checked in the order of the table below, and the first
 failing check aborts the list. An error response on a beat of the descriptor
 itself is reported as AXI ahead of every other check of that descriptor.
 TYPE, ALIGN, GROUP, LENGTH and LIVE are checked before any data of the image
-is read. AXI and MAP_ENTRY are then checked beat by beat as the image
+is read. A DESC_BASE that is not 32-byte aligned is reported as ALIGN with
+INDEX 0 before any descriptor is read, unless DESC_COUNT is 0. AXI and
+MAP_ENTRY are then checked beat by beat as the image
 arrives, so the first failing beat decides, and AXI comes first within a
 beat. The end-of-list checks run after the last descriptor, with
 INDEX = DESC_COUNT.
@@ -1162,8 +1166,8 @@ Concurrent requests
      - The header is held until the pads are emitted and the view is closed,
        then accepted. It never shifts the padded view.
    * - A header arrives while the record FIFO is full.
-     - If a view is open, the header closes it and is held until a trailer
-       frees an entry. If no view is open, the header is accepted at once,
+     - If a view is open, the header closes it and is held until the packer
+       pops a record. If no view is open, the header is accepted at once,
        because the new view's record is pushed only at its own close.
    * - APB writes to staging parameters, DESC_BASE, DESC_COUNT or QUIESCE
        during a list.
