@@ -8,7 +8,10 @@ protocol model added R16. Every fault below was fixed in the plan before the
 RTL was written, and the fix is part of the interface specification.
 
 Tests are named by their ``make test`` run, and a case is reported as the run name
-followed by the test function. The model run is ``model/run.sh``.
+followed by the test function. The model run is ``model/run.sh`` (``make model``),
+and a model fault is a line of its fault list. Every run in the last column passes
+on its own (``make run-<name>``, judged by ``dv/top/results.py``), and ``make model``
+reports every named fault as caught.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +38,8 @@ followed by the test function. The model run is ``model/run.sh``.
        never closes and a pending commit waits for ever.
      - hang
      - An idle timeout closes the view, pads it and marks TRUNCATED.
-     - top.idle_close_short_view, top.malformed_views
+     - top.idle_close_short_view, top.malformed_views,
+       protocol.commit_timeout_pad
    * - R3
      - A view is truncated right after bad pixel 99, and pad pixel 100 becomes
        its right candidate.
@@ -70,7 +74,8 @@ followed by the test function. The model run is ``model/run.sh``.
      - data corruption
      - Beat-aligned images, and table memories that take one beat a cycle.
      - loader.table_bursts_readback, lanes4.table_bursts (BINS 3),
-       bins6.table_bursts_readback
+       bins6.table_bursts_readback, loader.multigroup_degree3 (map entries
+       of eight groups), bins2.build_views (BINS 2), lanes16.views (BINS 5)
    * - R8
      - One descriptor loads groups 10 and 11 at degree 3. A beat holds slot
        104 of group 10 and slot 0 of group 11, both for bank 0.

@@ -47,7 +47,9 @@ Results
 -------
 
 ``make mutants`` took 124 seconds on 8 cores with six runs at a time, the two miter proofs
-included, and has taken up to 350 seconds while other simulations loaded the machine. The table below gives each row as it stands.
+included, and has taken up to 350 seconds while other simulations loaded the machine. With two
+runs at a time (``make mutants MUTANTS_JOBS=2``) it took 521 seconds and gave every row the
+outcome in the table below.
 
 .. list-table::
    :header-rows: 1
