@@ -156,7 +156,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 # PROTOCOL MODEL (outside CI)
 model:
 	@test -x model/run.sh || { echo "model/run.sh is missing"; exit 1; }
-	model/run.sh
+	model/run.sh $(BUILD)/model
 
 # EXHAUSTIVE LOG CHECK OF THE REFERENCE MODEL
 logcheck:
