@@ -3,6 +3,9 @@ SIM ?= poppy
 SIM_TIMESCALE ?= 1ns/1ps
 SIM_WALL_LIMIT ?= 1800
 
+# The unit testbenches include the payload types of rtl, which their file lists do not name.
+SIM_INCLUDES = +incdir+rtl
+
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 COCOTB_VPI = $(shell $(COCOTB_CONFIG) --lib-name-path vpi icarus)
 COCOTB_GPI_USERS = $(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) --pygpi-entry-point)
@@ -27,7 +30,7 @@ define sim_cocotb_recipe
 	 PYTHONPATH=$(RUN_PYTHONPATH) \
 	 PMD_RUN_DIR=$(CURDIR)/$(RUN_DIR) \
 	 timeout --kill-after=30 $(SIM_WALL_LIMIT) \
-	 $(SIM) sim $(RUN_SOURCES) --top $(RUN_TOP) --timescale $(SIM_TIMESCALE) \
+	 $(SIM) sim $(SIM_INCLUDES) $(RUN_SOURCES) --top $(RUN_TOP) --timescale $(SIM_TIMESCALE) \
 	   -vpi $(COCOTB_VPI) $(RUN_OPTIONS) > $(RUN_DIR)/sim.log 2>&1; \
 	 echo $$? > $(RUN_DIR)/exit_status
 endef
@@ -37,7 +40,7 @@ define sim_sv_recipe
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@echo "  SIM   $(RUN_NAME)"
 	@timeout --kill-after=30 $(SIM_WALL_LIMIT) \
-	 $(SIM) sim $(RUN_SOURCES) --top $(RUN_TOP) --timescale $(SIM_TIMESCALE) \
+	 $(SIM) sim $(SIM_INCLUDES) $(RUN_SOURCES) --top $(RUN_TOP) --timescale $(SIM_TIMESCALE) \
 	   --seed $(RUN_SEED) $(RUN_OPTIONS) > $(RUN_DIR)/sim.log 2>&1; \
 	 echo $$? > $(RUN_DIR)/exit_status
 endef

@@ -19,6 +19,7 @@ foreach library $libraries {
 # DESIGN
 set files {}
 set defines {}
+set includes {}
 for {set i 0} {$i < [llength $sources]} {incr i} {
   set word [lindex $sources $i]
   if {$word eq "-f"} {
@@ -30,11 +31,15 @@ for {set i 0} {$i < [llength $sources]} {incr i} {
         continue
       } elseif {[string match "+define+*" $line]} {
         lappend defines [string range $line 8 end]
+      } elseif {[string match "+incdir+*" $line]} {
+        lappend includes [string range $line 8 end]
       } elseif {[string match "-f *" $line]} {
         set sub_file [open [string trim [string range $line 3 end]]]
         foreach sub_line [split [read $sub_file] "\n"] {
           set sub_line [string trim $sub_line]
-          if {$sub_line ne "" && ![string match "//*" $sub_line]} {
+          if {[string match "+incdir+*" $sub_line]} {
+            lappend includes [string range $sub_line 8 end]
+          } elseif {$sub_line ne "" && ![string match "//*" $sub_line]} {
             lappend files $sub_line
           }
         }
@@ -52,6 +57,9 @@ for {set i 0} {$i < [llength $sources]} {incr i} {
 set read_options [list -top pmd_top -define PMD_MACROS=1]
 foreach define $defines {
   lappend read_options -define $define
+}
+foreach include $includes {
+  lappend read_options -include $include
 }
 read_rtl {*}$read_options {*}$files
 
