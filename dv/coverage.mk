@@ -26,7 +26,7 @@ COVERAGE_BUILDS :=
 # One Verilator model for each build that a top-level test uses, with the cover points bound in.
 define coverage_model
 COVERAGE_BUILDS += $(1)
-$(COVERAGE_DIR)/model/$(1)/Vtop: $(wildcard rtl/*.sv rtl/*.f) $(COVERAGE_BIND)
+$(COVERAGE_DIR)/model/$(1)/Vtop: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(COVERAGE_BIND)
 	@rm -rf $(COVERAGE_DIR)/model/$(1) && mkdir -p $(COVERAGE_DIR)/model/$(1)
 	@echo "  VLT   $(1)"
 	@$(VERILATOR) $(COVERAGE_VERILATOR_OPTIONS) -Mdir $(COVERAGE_DIR)/model/$(1) --top-module pmd_top \

@@ -1,3 +1,4 @@
++incdir+rtl
 rtl/pmd_pkg.sv
 rtl/pmd_log_table.sv
 rtl/pmd_reset_sync.sv
