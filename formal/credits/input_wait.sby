@@ -11,6 +11,7 @@ prep -flatten -top pmd_credits_formal
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_distrib.sv
 rtl/pmd_horner_lane.sv
 rtl/pmd_horner_array.sv

@@ -26,6 +26,7 @@ prep -top pmd_ingress_formal
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv
 formal/ingress/pmd_ingress_formal.sv

@@ -22,39 +22,15 @@ module pmd_ingress_formal
     input logic                        rec_ready_i
 );
 
-  // SIZES
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
+
   localparam int unsigned DATA_W = BINS * COUNT_W;
   localparam int unsigned RECEIVED_W = 16;
   localparam int unsigned HEADER_W = 64;
   localparam bit TWO_BEAT_HEADER = (BINS < 4);
   localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'((CFG.LANES << 1) - 1);
   localparam logic [PIX_W:0] PIXELS_MAX = (PIX_W + 1)'(CFG.PIXELS_MAX);
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                         tag;
-    logic [FLUX_W-1:0]            flux;
-    logic [BINS-1:0][COUNT_W-1:0] count;
-  } raw_pixel_t;
-
-  typedef struct packed {
-    logic [VIEW_W-1:0]     view;
-    logic [RECEIVED_W-1:0] received;
-    logic [SUMMARY_W-1:0]  summary;
-  } view_record_t;
 
   // DESIGN UNDER PROOF
   logic               s_axis_tready;

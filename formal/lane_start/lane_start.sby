@@ -15,6 +15,7 @@ prep -top pmd_lane_start_formal
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_horner_lane.sv
 rtl/pmd_horner_array.sv
 formal/lane_start/pmd_lane_start_formal.sv

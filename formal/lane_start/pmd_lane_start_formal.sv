@@ -14,48 +14,12 @@ module pmd_lane_start_formal
     input logic [CFG.LANES-1:0][          COEF_W-1:0] coef_rsp_i
 );
 
-  // SIZES
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned MATERIALS = CFG.MATERIALS;
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
+
   localparam int unsigned MAX_DEGREE = CFG.MAX_DEGREE;
-  localparam int unsigned LANES = CFG.LANES;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned GROUP_W = group_width(CFG);
-  localparam int unsigned LANE_W = clog2_min1(LANES);
   localparam int unsigned ROW_W = row_width(CFG);
-  localparam int unsigned BANK_ADDR_W = bank_addr_width(CFG);
   localparam int unsigned SLOT_W = ROW_W + LANE_W;
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                     tag;
-    logic [GROUP_W-1:0]       group;
-    logic [DEGREE_W-1:0]      degree;
-    logic [BINS-1:0][X_W-1:0] x;
-  } lane_operand_t;
-
-  typedef struct packed {
-    tag_t                            tag;
-    logic [MATERIALS-1:0][ACC_W-1:0] acc;
-  } result_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [BANK_ADDR_W-1:0] addr;
-  } coef_request_t;
-
-  typedef logic [COEF_W-1:0] coef_response_t;
 
   // pixel length in slots, by degree
   typedef logic [(1<<DEGREE_W)-1:0][SLOT_W-1:0] slot_table_t;

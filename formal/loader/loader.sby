@@ -18,6 +18,7 @@ prep -top pmd_cal_loader_formal
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_cal_fetch.sv
 rtl/pmd_cal_groups.sv
 rtl/pmd_cal_sink.sv
@@ -25,3 +26,4 @@ rtl/pmd_cal_loader.sv
 formal/loader/pmd_crc32_free.sv
 formal/loader/pmd_axi_slave_formal.sv
 formal/loader/pmd_cal_loader_formal.sv
+formal/loader/pmd_loader_contract.svh

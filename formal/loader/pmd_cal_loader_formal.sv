@@ -42,12 +42,8 @@ module pmd_cal_loader_formal
   localparam logic [3:0] S_DRAIN = 4'd9;
   localparam logic [3:0] S_REPORT = 4'd10;
 
-  typedef struct packed {
-    pmd_table_e                       table_id;
-    logic                             copy;
-    logic [table_addr_width(CFG)-1:0] addr;
-    logic [table_data_width(CFG)-1:0] data;
-  } table_write_t;
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
 
   // DESIGN UNDER PROOF
   logic            [      ID_W-1:0] arid;
@@ -456,91 +452,32 @@ module pmd_cal_loader_formal
 
   // CONTRACT WITH THE SEQUENCER
   // The view sequencer proof assumes exactly these rules of the loader's outputs.
-  logic        busy_q;
-  logic        start_q;
-  logic        done_q;
-  logic        error_q;
-  logic        hold_q;
-  logic        granted_q;  // a grant seen since the hold rose
-  pmd_select_t tables_q;
+  localparam bit CONTRACT_ON = 1'b1;
+  localparam bit CONTRACT_ASSUMED = 1'b0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q    <= 1'b0;
-      start_q   <= 1'b0;
-      done_q    <= 1'b0;
-      error_q   <= 1'b0;
-      hold_q    <= 1'b0;
-      granted_q <= 1'b0;
-      tables_q  <= '0;
-    end else begin
-      busy_q    <= busy;
-      start_q   <= start;
-      done_q    <= done;
-      error_q   <= error;
-      hold_q    <= hold_request;
-      granted_q <= hold_request && (granted_q || hold_granted);
-      tables_q  <= tables;
-    end
-  end
+  `include "pmd_loader_contract.svh"
 
-  logic [CFG.GROUPS-1:0] write_group;
-
-  assign write_group = CFG.GROUPS'(1) << write.addr[group_width(CFG)-1:0];
+  assign contract_start        = start;
+  assign contract_busy         = busy;
+  assign contract_done         = done;
+  assign contract_error        = error;
+  assign contract_lost         = lost;
+  assign contract_tables       = tables;
+  assign contract_hold_request = hold_request;
+  assign contract_hold_granted = hold_granted;
+  assign contract_write_valid  = write_valid;
+  assign contract_write_table  = write.table_id;
+  assign contract_write_copy   = write.copy;
+  assign contract_write_index  = write.addr[group_width(CFG)-1:0];
+  assign contract_select       = select;
+  assign contract_mask         = mask;
+  assign contract_calibrated   = calibrated;
 
   // both harnesses keep the same grant history
   if (SEQUENCER) begin : g_same_grant
     always_comb begin
       if (rst_ni && started_q) begin
         assert (g_sequencer.u_sequencer.granted_q == granted_q);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && started_q) begin
-      // a list runs from its start to one result
-      if (busy && !busy_q) begin
-        assert (start_q);
-      end
-      if (done || error) begin
-        assert (busy && !(done && error));
-      end
-      if (done_q || error_q) begin
-        assert (!busy);
-      end
-      if (lost) begin
-        assert (error);
-      end
-
-      // the quiesced hold lasts until the result
-      if (hold_request) begin
-        assert (busy);
-      end
-      if (hold_q && !hold_request) begin
-        assert (done_q || error_q);
-      end
-
-      // the loaded tables change only during a list
-      if (tables != tables_q) begin
-        assert (start_q || (busy_q && !done_q && !error_q));
-      end
-      if (done && !calibrated) begin
-        assert (tables.rate && tables.air && tables.bad && tables.map);
-      end
-
-      // table writes go to the copy that the active epoch does not select
-      if (write_valid) begin
-        assert (busy && !done && !error);
-        assert (write.table_id <= TABLE_COEF);
-        if (write.table_id != TABLE_COEF) begin
-          assert (write.copy != select[write.table_id[1:0]]);
-        end
-      end
-
-      // a group of the active map is written only after the quiesced grant
-      if (write_valid && write.table_id == TABLE_COEF && (write_group & mask) != '0) begin
-        assert (hold_request && granted_q);
       end
     end
   end
@@ -557,8 +494,6 @@ module pmd_cal_loader_formal
     end
     return beats;
   endfunction
-
-  localparam int unsigned GROUP_W = group_width(CFG);
 
   logic [CFG.GROUPS-1:0] ones;
   logic [CFG.GROUPS-1:0] range;

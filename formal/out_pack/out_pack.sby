@@ -11,5 +11,6 @@ prep -top pmd_out_pack_formal
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_out_pack.sv
 formal/out_pack/pmd_out_pack_formal.sv

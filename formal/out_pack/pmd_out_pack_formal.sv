@@ -23,10 +23,9 @@ module pmd_out_pack_formal
     input logic                        m_axis_tready_i
 );
 
-  // SIZES
-  localparam int unsigned MATERIALS = CFG.MATERIALS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
+
   localparam int unsigned DEPTH = CFG.LANES << 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned OUT_DATA_W = out_data_width(CFG);
@@ -36,28 +35,6 @@ module pmd_out_pack_formal
   localparam int unsigned MARK_LAST = 1;
   localparam int unsigned MARK_TRACKED = 2;
   localparam int unsigned MARK_W = 3;
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                            tag;
-    logic [MATERIALS-1:0][ACC_W-1:0] acc;
-  } result_t;
-
-  typedef struct packed {
-    logic [VIEW_W-1:0]    view;
-    logic [15:0]          received;
-    logic [SUMMARY_W-1:0] summary;
-  } view_record_t;
 
   // RESET
   // The solver takes this initial value as the first state, to hold reset in step 0.

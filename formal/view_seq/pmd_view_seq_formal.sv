@@ -152,13 +152,6 @@ module pmd_view_seq_formal
   assign active_select = select[active_epoch];
   assign active_mask   = group_mask[active_epoch];
 
-  logic                     busy_q;
-  logic                     start_q;
-  logic                     done_q;
-  logic                     error_q;
-  logic                     hold_q;
-  logic                     granted_q;  // a grant seen since the hold rose
-  pmd_select_t              tables_q;
   pmd_select_t              active_select_q;
   logic        [GROUPS-1:0] active_mask_q;
   logic                     calibrated_q;
@@ -173,13 +166,6 @@ module pmd_view_seq_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q          <= 1'b0;
-      start_q         <= 1'b0;
-      done_q          <= 1'b0;
-      error_q         <= 1'b0;
-      hold_q          <= 1'b0;
-      granted_q       <= 1'b0;
-      tables_q        <= '0;
       active_select_q <= '0;
       active_mask_q   <= '0;
       calibrated_q    <= 1'b0;
@@ -188,13 +174,6 @@ module pmd_view_seq_formal
       committed_q     <= 1'b0;
       last_out_q      <= 1'b0;
     end else begin
-      busy_q <= busy_i;
-      start_q <= start;
-      done_q <= done_i;
-      error_q <= error_i;
-      hold_q <= hold_request_i;
-      granted_q <= hold_request_i && (granted_q || hold_granted);
-      tables_q <= tables_i;
       active_select_q <= active_select;
       active_mask_q <= active_mask;
       calibrated_q <= calibrated;
@@ -208,49 +187,30 @@ module pmd_view_seq_formal
 
   // LOADER CONTRACT
   // These are the rules that the loader proof shows for its outputs.
-  logic [GROUPS-1:0] write_group;
+  localparam bit CONTRACT_ON = LOADER_CONTRACT;
+  localparam bit CONTRACT_ASSUMED = 1'b1;
 
-  assign write_group = GROUPS'(1) << write_group_i;
+  `include "pmd_loader_contract.svh"
+
+  assign contract_start        = start;
+  assign contract_busy         = busy_i;
+  assign contract_done         = done_i;
+  assign contract_error        = error_i;
+  assign contract_lost         = lost_i;
+  assign contract_tables       = tables_i;
+  assign contract_hold_request = hold_request_i;
+  assign contract_hold_granted = hold_granted;
+  assign contract_write_valid  = write_valid_i;
+  assign contract_write_table  = write_table_i;
+  assign contract_write_copy   = write_copy_i;
+  assign contract_write_index  = write_group_i;
+  assign contract_select       = active_select;
+  assign contract_mask         = active_mask;
+  assign contract_calibrated   = calibrated;
 
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
-    end
-    if (LOADER_CONTRACT && rst_ni && started_q) begin
-      if (busy_i && !busy_q) begin
-        assume (start_q);
-      end
-      if (done_i || error_i) begin
-        assume (busy_i && !(done_i && error_i));
-      end
-      if (done_q || error_q) begin
-        assume (!busy_i);
-      end
-      if (lost_i) begin
-        assume (error_i);
-      end
-      if (hold_request_i) begin
-        assume (busy_i);
-      end
-      if (hold_q && !hold_request_i) begin
-        assume (done_q || error_q);
-      end
-      if (tables_i != tables_q) begin
-        assume (start_q || (busy_q && !done_q && !error_q));
-      end
-      if (done_i && !calibrated) begin
-        assume (tables_i.rate && tables_i.air && tables_i.bad && tables_i.map);
-      end
-      if (write_valid_i) begin
-        assume (busy_i && !done_i && !error_i);
-        assume (write_table_i <= TABLE_COEF);
-        if (write_table_i != TABLE_COEF) begin
-          assume (write_copy_i != active_select[write_table_i[1:0]]);
-        end
-      end
-      if (write_valid_i && write_table_i == TABLE_COEF && (write_group & active_mask) != '0) begin
-        assume (hold_request_i && granted_q);
-      end
     end
   end
 

@@ -26,6 +26,7 @@ loader: prep -top pmd_cal_loader_formal
 rtl/pmd_pkg.sv
 rtl/pmd_view_seq.sv
 formal/view_seq/pmd_view_seq_formal.sv
+formal/loader/pmd_loader_contract.svh
 loader: rtl/pmd_cal_fetch.sv
 loader: rtl/pmd_cal_groups.sv
 loader: rtl/pmd_cal_sink.sv
@@ -33,3 +34,4 @@ loader: rtl/pmd_cal_loader.sv
 loader: formal/loader/pmd_crc32_free.sv
 loader: formal/loader/pmd_axi_slave_formal.sv
 loader: formal/loader/pmd_cal_loader_formal.sv
+loader: rtl/pmd_payload.svh

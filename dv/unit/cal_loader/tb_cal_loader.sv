@@ -62,12 +62,7 @@ module tb_cal_loader
 
   localparam pmd_cfg_t CFG = PMD_CFG_DEFAULT;
 
-  typedef struct packed {
-    pmd_table_e                       table_id;
-    logic                             copy;
-    logic [table_addr_width(CFG)-1:0] addr;
-    logic [table_data_width(CFG)-1:0] data;
-  } table_write_t;
+  `include "pmd_payload.svh"
 
   table_write_t    table_write;
   pmd_load_error_e error_code;

@@ -2,46 +2,27 @@
 module tb_coef_store
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT,
-    localparam int unsigned LANES = CFG.LANES,
-    localparam int unsigned LANE_W = clog2_min1(CFG.LANES),
-    localparam int unsigned PIX_W = pixel_width(CFG),
-    localparam int unsigned GROUP_W = group_width(CFG),
-    localparam int unsigned BANK_ADDR_W = bank_addr_width(CFG),
-    localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG),
-    localparam int unsigned TABLE_DATA_W = table_data_width(CFG)
+    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic [      LANE_W-1:0]                  phase_i,
-    input  logic [       LANES-1:0]                  req_valid_i,
-    input  logic [       LANES-1:0][BANK_ADDR_W-1:0] req_addr_i,
-    output logic [       LANES-1:0][     COEF_W-1:0] rsp_o,
-    input  logic                                     map_req_valid_i,
-    input  logic [       PIX_W-1:0]                  map_req_index_i,
-    input  logic                                     map_req_copy_i,
-    output logic [     GROUP_W-1:0]                  map_rsp_group_o,
-    input  logic                                     table_write_valid_i,
-    input  logic [             2:0]                  table_write_id_i,
-    input  logic                                     table_write_copy_i,
-    input  logic [TABLE_ADDR_W-1:0]                  table_write_addr_i,
-    input  logic [TABLE_DATA_W-1:0]                  table_write_data_i
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic [clog2_min1(CFG.LANES)-1:0]                           phase_i,
+    input  logic [            CFG.LANES-1:0]                           req_valid_i,
+    input  logic [            CFG.LANES-1:0][bank_addr_width(CFG)-1:0] req_addr_i,
+    output logic [            CFG.LANES-1:0][              COEF_W-1:0] rsp_o,
+    input  logic                                                       map_req_valid_i,
+    input  logic [     pixel_width(CFG)-1:0]                           map_req_index_i,
+    input  logic                                                       map_req_copy_i,
+    output logic [     group_width(CFG)-1:0]                           map_rsp_group_o,
+    input  logic                                                       table_write_valid_i,
+    input  logic [                      2:0]                           table_write_id_i,
+    input  logic                                                       table_write_copy_i,
+    input  logic [table_addr_width(CFG)-1:0]                           table_write_addr_i,
+    input  logic [table_data_width(CFG)-1:0]                           table_write_data_i
 );
 
-  // PAYLOADS
-  typedef struct packed {
-    pmd_table_e              table_id;
-    logic                    copy;
-    logic [TABLE_ADDR_W-1:0] addr;
-    logic [TABLE_DATA_W-1:0] data;
-  } table_write_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [BANK_ADDR_W-1:0] addr;
-  } coef_request_t;
-
-  typedef logic [COEF_W-1:0] coef_response_t;
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
 
   coef_request_t  [LANES-1:0] request;
   coef_response_t [LANES-1:0] response;

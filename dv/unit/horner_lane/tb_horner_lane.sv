@@ -58,50 +58,8 @@ module tb_horner_lane
     output logic [CFG.MATERIALS*ACC_W-1:0] result_acc_o
 );
 
-  // SIZES
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned MATERIALS = CFG.MATERIALS;
-  localparam int unsigned LANES = CFG.LANES;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned GROUP_W = group_width(CFG);
-  localparam int unsigned LANE_W = clog2_min1(LANES);
-  localparam int unsigned BANK_ADDR_W = bank_addr_width(CFG);
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                     tag;
-    logic [BINS-1:0][X_W-1:0] x;
-  } line_pixel_t;
-
-  typedef struct packed {
-    tag_t                     tag;
-    logic [GROUP_W-1:0]       group;
-    logic [DEGREE_W-1:0]      degree;
-    logic [BINS-1:0][X_W-1:0] x;
-  } lane_operand_t;
-
-  typedef struct packed {
-    tag_t                            tag;
-    logic [MATERIALS-1:0][ACC_W-1:0] acc;
-  } result_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [BANK_ADDR_W-1:0] addr;
-  } coef_request_t;
-
-  typedef logic [COEF_W-1:0] coef_response_t;
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
 
   // NETS
   line_pixel_t                       in_pixel;

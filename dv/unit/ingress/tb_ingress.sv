@@ -52,31 +52,7 @@ module tb_ingress
     output logic ev_flux_fault_o
 );
 
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                         tag;
-    logic [FLUX_W-1:0]            flux;
-    logic [BINS-1:0][COUNT_W-1:0] count;
-  } raw_pixel_t;
-
-  typedef struct packed {
-    logic [VIEW_W-1:0]    view;
-    logic [15:0]          received;
-    logic [SUMMARY_W-1:0] summary;
-  } view_record_t;
+  `include "pmd_payload.svh"
 
   raw_pixel_t   pixel;
   view_record_t record;

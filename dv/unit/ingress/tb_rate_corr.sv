@@ -40,41 +40,7 @@ module tb_rate_corr
     input logic [table_data_width(CFG)-1:0] table_write_data_i
 );
 
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
-  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
-
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                         tag;
-    logic [FLUX_W-1:0]            flux;
-    logic [BINS-1:0][COUNT_W-1:0] count;
-  } raw_pixel_t;
-
-  typedef struct packed {
-    tag_t                        tag;
-    logic [FLUX_W-1:0]           flux;
-    logic [BINS-1:0]             starved;
-    logic [BINS-1:0][CORR_W-1:0] count;
-  } corr_pixel_t;
-
-  typedef struct packed {
-    pmd_table_e              table_id;
-    logic                    copy;
-    logic [TABLE_ADDR_W-1:0] addr;
-    logic [TABLE_DATA_W-1:0] data;
-  } table_write_t;
+  `include "pmd_payload.svh"
 
   raw_pixel_t         in_pixel;
   corr_pixel_t        out_pixel;

@@ -49,42 +49,8 @@ module tb_log_norm
     input logic [table_data_width(CFG)-1:0]             table_data_i
 );
 
-  // SIZES
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
-  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                        tag;
-    logic [FLUX_W-1:0]           flux;
-    logic [BINS-1:0]             starved;
-    logic [BINS-1:0][CORR_W-1:0] count;
-  } corr_pixel_t;
-
-  typedef struct packed {
-    tag_t                     tag;
-    logic [BINS-1:0][X_W-1:0] x;
-  } line_pixel_t;
-
-  typedef struct packed {
-    pmd_table_e              table_id;
-    logic                    copy;
-    logic [TABLE_ADDR_W-1:0] addr;
-    logic [TABLE_DATA_W-1:0] data;
-  } table_write_t;
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
 
   // INPUT PACKING
   corr_pixel_t        corr_pixel;

@@ -18,6 +18,7 @@ prep -top pmd_ingress_miter
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv
 rtl/pmd_ingress_mutant.sv

@@ -16,6 +16,7 @@ prep -top pmd_rate_corr_miter
 
 [files]
 rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_rate_corr.sv
 rtl/pmd_rate_corr_mutant.sv

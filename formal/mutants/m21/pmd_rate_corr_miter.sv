@@ -19,44 +19,11 @@ module pmd_rate_corr_miter
     input logic [$bits(pmd_table_e)+1+table_addr_width(CFG)+table_data_width(CFG)-1:0] table_write_i
 );
 
-  localparam int unsigned BINS = CFG.BINS;
-  localparam int unsigned SEQ_W = seq_width(CFG);
-  localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
-  localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
+
   localparam logic [1:0] OP_BIN = 2'd3;
   localparam int unsigned RATE_DEPTH = 4 * RATE_SEGMENTS;  // two copies of two words a segment
-
-  // PAYLOADS
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [PIX_W-1:0]  index;
-    logic              row_end;
-    logic              view_first;
-    logic              view_last;
-    logic              epoch;
-    logic [FLAG_W-1:0] flags;
-  } tag_t;
-
-  typedef struct packed {
-    tag_t                         tag;
-    logic [FLUX_W-1:0]            flux;
-    logic [BINS-1:0][COUNT_W-1:0] count;
-  } raw_pixel_t;
-
-  typedef struct packed {
-    tag_t                        tag;
-    logic [FLUX_W-1:0]           flux;
-    logic [BINS-1:0]             starved;
-    logic [BINS-1:0][CORR_W-1:0] count;
-  } corr_pixel_t;
-
-  typedef struct packed {
-    pmd_table_e              table_id;
-    logic                    copy;
-    logic [TABLE_ADDR_W-1:0] addr;
-    logic [TABLE_DATA_W-1:0] data;
-  } table_write_t;
 
   raw_pixel_t   in_pixel;
   table_write_t table_write;
