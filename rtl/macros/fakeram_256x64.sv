@@ -1,4 +1,6 @@
 // Simulation model of the 256 x 64 single-port SRAM macro; read data holds until the next read.
+`include "pmd_macro_read_x.svh"
+
 module fakeram_256x64 (
     input  logic        clk,
     input  logic        ce_in,
@@ -18,12 +20,7 @@ module fakeram_256x64 (
         rd_out <= mem[addr_in];
       end
     end
-`ifdef PMD_MACRO_READ_X
-    // unknown outside the cycle after a read, as in the platform's own models
-    if (ce_in !== 1'b1 || we_in !== 1'b0) begin
-      rd_out <= 'x;
-    end
-`endif
+    `PMD_READ_X(ce_in !== 1'b1 || we_in !== 1'b0, rd_out)
   end
 
 endmodule

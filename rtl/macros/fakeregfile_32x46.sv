@@ -1,4 +1,6 @@
 // Simulation model of the 32 x 46 register-file macro with one read and one bit-masked write port.
+`include "pmd_macro_read_x.svh"
+
 module fakeregfile_32x46 (
     input  logic        rclk,
     input  logic        ren_in,
@@ -23,12 +25,7 @@ module fakeregfile_32x46 (
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end
-`ifdef PMD_MACRO_READ_X
-    // unknown outside the cycle after a read, as in the platform's own models
-    if (ren_in !== 1'b1) begin
-      rdata_out <= 'x;
-    end
-`endif
+    `PMD_READ_X(ren_in !== 1'b1, rdata_out)
   end
 
 endmodule
