@@ -572,3 +572,19 @@ def test_reset_clears_state_but_not_memory():
     model.apb_write(CTRL, 1)
     program(model, cal, ListBuilder(memory, DESC, DATA))  # empty list after reset
     assert load_status(model) == (ERR_INCOMPLETE, 0)
+
+
+def test_truncation_unsettled_while_the_block_pads():
+    model, _, cal = calibrated_model(ppv=8)
+    rng = np.random.default_rng(5)
+    send_view(model, cal, 1, 5, rng)
+
+    # a presented header closes the short view here, but the block raises TRUNCATED after its pads
+    model.stream_stall(1)
+    assert model.apb_read(IRQ_STATUS).mask & (1 << IRQ_TRUNCATED) == 0
+    assert model.apb_read(TRUNC_COUNT).mask == 0
+
+    # once the next header is taken, the close has happened in the block too
+    model.stream_beat(header(2), 1)
+    assert model.apb_read(IRQ_STATUS).mask & (1 << IRQ_TRUNCATED)
+    assert reg(model, TRUNC_COUNT) == 1 and model.apb_read(TRUNC_COUNT).mask == 0xFFFFFFFF

@@ -135,6 +135,7 @@ class Testbench:
         self.events = collections.deque()
         self.model_errors_seen = 0
         self.commits_seen = 0
+        self.calibrated = False  # a commit seen since the last reset
         self.commit_cycles = []
         self.watch_commits = True
         self.output_beats = 0
@@ -209,6 +210,7 @@ class Testbench:
         if reset_low:
             if not self.in_reset:
                 self.events.append((cycle, "reset", None))
+                self.calibrated = False
             self.in_reset = True
             self.reset_release_samples = 0
         elif self.in_reset:
@@ -357,9 +359,10 @@ class Testbench:
             self.outstanding_reads -= 1
 
     def _place_commit(self, cycle):
-        # The flip happened within the window before the interrupt. One taken at a header comes
-        # before that header. One taken with no view active comes after the last pixel of the
-        # view before it, which can still be in the window, and its order against later cut
+        # The flip happened within the window before the interrupt. The first commit after reset
+        # comes before every beat, since TREADY is low until it. A later one taken at a header
+        # comes before that header. One taken with no view active comes after the last pixel of
+        # the view before it, which can still be in the window, and its order against later cut
         # or orphan beats does not matter, so it goes after every beat of the window.
         first = cycle - COMMIT_WINDOW
         position = len(self.events)
@@ -368,9 +371,10 @@ class Testbench:
             event_cycle, kind, payload = self.events[index]
             if event_cycle < first:
                 break
-            if kind == "in" and payload[1]:
+            if kind == "in" and (payload[1] or not self.calibrated):
                 position = index
                 commit_cycle = event_cycle
+        self.calibrated = True
         self.events.insert(position, (commit_cycle, "commit", None))
         self.commits_seen += 1
         self.commit_cycles.append(cycle)

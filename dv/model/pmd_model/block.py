@@ -176,6 +176,9 @@ class Model:
         self.idle = 0
         self.expected = deque()
         self.actual = deque()
+        # Short views closed here that the block may still be padding: their TRUNCATED event
+        # and count are raised only after the pads, which the model does not time.
+        self.truncations_unsettled = deque()
 
     # REGISTERS
     def _fields(self):
@@ -256,6 +259,8 @@ class Model:
                 mask &= ~(1 << 2)
             return status, mask
         if addr == REG_IRQ_STATUS:
+            if self.truncations_unsettled:
+                return self.irq_status, WORD & ~(1 << IRQ_TRUNCATED)
             return self.irq_status
         if addr == REG_LOAD_CTRL:
             return self.regs[REG_LOAD_CTRL] & 2
@@ -274,6 +279,8 @@ class Model:
         if addr in self.regs:
             return self.regs[addr]
         if addr in self.counters:
+            if addr == REG_TRUNC_COUNT and self.truncations_unsettled:
+                return self.counters[addr], 0
             return self.counters[addr]
         if addr == REG_STAT_VIEW:
             return self.stat["view"]
@@ -478,6 +485,8 @@ class Model:
     def _header(self, tdata):
         if self.view is not None and self.view.open:
             self._close_view()
+        # the view before has been closed once its successor's header is taken
+        self.truncations_unsettled.clear()
         if self.commit_deferred or (self.list_ended and self.pending is not None):
             if not self.commit_deferred:
                 self._error("header accepted after the list ended, but no commit was observed")
@@ -539,6 +548,7 @@ class Model:
             view.summary |= 1 << SUM_TRUNCATED
             self._count(REG_TRUNC_COUNT)
             self._event(IRQ_TRUNCATED)
+            self.truncations_unsettled.append(view.number)
             while view.accepted < view.ppv:
                 pad = _Pixel(index=view.accepted, padded=True)
                 view.accepted += 1
@@ -658,6 +668,8 @@ class Model:
     def _account(self, beat):
         acc = self.accumulators
         if beat.tlast:
+            if self.truncations_unsettled and beat.info.get("view") == self.truncations_unsettled[0]:
+                self.truncations_unsettled.popleft()
             self.stat["view"] = beat.tdata & WORD
             received = (beat.tdata >> 32) & 0xFFFF
             summary = (beat.tdata >> 48) & 0xFF
