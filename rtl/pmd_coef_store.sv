@@ -47,7 +47,10 @@ module pmd_coef_store
   localparam int unsigned SLOT_W = slot_width(CFG);
   localparam int unsigned SLOT_ROW_W = SLOT_W - LANE_W;  // row bits of a slot number
   localparam int unsigned BANK_ADDR_W = bank_addr_width(CFG);
-  localparam int unsigned BANK_DEPTH = ROWS << GROUP_W;  // address is {row, group}
+  // A macro line can hold two words, and a line must never be shared by two groups, because the
+  // loader writes one group while the lanes read another. The row's low bit therefore picks the
+  // word of a line, and the bank port address is {row[ROW_W-1:1], group, row[0]}.
+  localparam int unsigned BANK_DEPTH = ((ROWS + 1) >> 1) << (GROUP_W + 1);
   localparam int unsigned COPIES = 2;
   localparam int unsigned MAP_ENTRIES = 8;  // groups in one map word
   localparam int unsigned MAP_ENTRY_W = 3;
@@ -59,6 +62,12 @@ module pmd_coef_store
   localparam int unsigned PAIR_DATA_LSB = 32;  // odd slot of a coefficient write
 
   typedef logic [MAP_ENTRIES-1:0][GROUP_W-1:0] map_word_t;
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_port_addr(logic [BANK_ADDR_W-1:0] addr);
+    logic [BANK_ADDR_W-1:0] high_rows;
+    high_rows = (addr >> (GROUP_W + 1)) << (GROUP_W + 1);
+    return high_rows | BANK_ADDR_W'({addr[GROUP_W-1:0], addr[GROUP_W]});
+  endfunction
 
   // REQUEST ROTATION
   coef_request_t [LANES-1:0] bank_request;
@@ -129,10 +138,10 @@ module pmd_coef_store
     ) u_bank (
         .clk_i  (clk_i),
         .re_i   (read_enable_q[bank]),
-        .raddr_i(read_addr_q[bank]),
+        .raddr_i(bank_port_addr(read_addr_q[bank])),
         .rdata_o(bank_data[bank]),
         .we_i   (bank_write[bank]),
-        .waddr_i(write_addr),
+        .waddr_i(bank_port_addr(write_addr)),
         .wdata_i(write_pair[bank&1])
     );
   end

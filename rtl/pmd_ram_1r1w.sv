@@ -160,6 +160,13 @@ module pmd_ram_1r1w #(
       assign rdata_o = lane_rdata[0];
     end
 
+`ifndef SYNTHESIS
+    // The macros give no read data for a line that is written in the same cycle.
+    no_line_collision :
+    assert property (@(posedge clk_i) re_i && we_i |-> read_word != write_word)
+    else $error("read and write of macro line %0d in one cycle", read_word);
+`endif
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic read_select;
       logic write_select;
