@@ -143,7 +143,8 @@ module ram_wrapper_check #(
       we2 = ($urandom % 2) == 0;
       waddr = ADDR_W'($urandom % DEPTH);
       wdata2 = random_word();
-      if (re && we2 && raddr == waddr) begin
+      // a read and a write of one cycle must fall in different macro lines of up to four words
+      if (re && we2 && (raddr >> 2) == (waddr >> 2)) begin
         we2 = 1'b0;
       end
       dual_read = re;
