@@ -1,4 +1,5 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import RisingEdge
 
 import calibration as cal
@@ -32,6 +33,28 @@ def other_calibration(tb, active, seed, degree=1):
     raise TestbenchError("no calibration set with a free group")
 
 
+def partner_calibration(tb, active, seed, limit=4000):
+    """A one-group calibration set whose group shares a coefficient bank line with the active one.
+
+    The generator draws the group after the per-pixel gains and the bad-pixel draw, so those
+    draws are repeated here to find a seed cheaply. The set is then made and checked.
+    """
+    (live,) = set(active.groups)
+    partner = live ^ 1
+    config = tb.config
+    for attempt in range(limit):
+        candidate_seed = seed + attempt
+        rng = np.random.default_rng(candidate_seed)
+        rng.uniform(0.9, 1.1, size=(config.PIXELS_MAX, 1))
+        rng.random(config.PIXELS_MAX)
+        if int(rng.choice(config.GROUPS, size=1, replace=False)[0]) == partner:
+            candidate = cal.make(config, candidate_seed, groups=1)
+            if set(candidate.groups) != {partner}:
+                raise TestbenchError("the calibration generator no longer draws its group as expected")
+            return candidate
+    raise TestbenchError(f"no seed gives group {partner}")
+
+
 async def views_until(tb, stream, predicate, count=256, limit=64):
     for _ in range(limit):
         if predicate():
@@ -57,6 +80,24 @@ async def test_second_full_load_under_traffic(dut):
         stream.view(256)
     status = await tb.wait_list_end()
     assert (status >> 8) & 0xF == 0, f"second list ended with error {(status >> 8) & 0xF}"
+    await tb.finish()
+
+
+@cocotb.test()
+async def test_partner_group_under_traffic(dut):
+    """Coefficients loaded into the group that shares bank lines with the live one, under traffic."""
+    tb, first, stream = await ready(dut, seed=27)
+    tb.set_input_gaps(0.05, burst=3)
+    tb.set_backpressure(0.05, burst=3)
+    stream.view(256)
+    second = partner_calibration(tb, first, 2700)
+    commits = await tb.start_list(cal.table_list(second), second.params())
+    await views_until(tb, stream, lambda: tb.commits_seen > commits)
+    stream.calibration = second
+    for _ in range(2):
+        stream.view(256)
+    status = await tb.wait_list_end()
+    assert (status >> 8) & 0xF == 0, f"partner list ended with error {(status >> 8) & 0xF}"
     await tb.finish()
 
 

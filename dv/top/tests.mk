@@ -9,8 +9,8 @@ TOP_DEFAULT_TESTS := registers apb_access_timing first_load_back_to_back input_g
 $(foreach test,$(TOP_DEFAULT_TESTS),$(eval $(call top_test,top.$(test),default,test_top,test_$(test),)))
 $(eval $(call top_test,top.random_start,default,test_top,test_random_start,$(call sim_random_state,7,pmd_top)))
 
-TOP_LOADER_TESTS := second_full_load_under_traffic air_reload_under_traffic live_group_refused \
-  start_while_commit_pending commit_at_last_pixel empty_list table_bursts_readback \
+TOP_LOADER_TESTS := second_full_load_under_traffic partner_group_under_traffic air_reload_under_traffic \
+  live_group_refused start_while_commit_pending commit_at_last_pixel empty_list table_bursts_readback \
   multigroup_degree3 quiesced_reload
 $(foreach test,$(TOP_LOADER_TESTS),$(eval $(call top_test,loader.$(test),default,test_loader,test_$(test),)))
 

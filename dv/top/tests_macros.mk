@@ -10,7 +10,8 @@ $(foreach test,$(MACRO_DEFAULT_TESTS),\
   $(eval $(call top_test,macros.$(test),default,test_top,test_$(test),$(MACRO_READ_X_OPTIONS))))
 $(eval $(call top_test,macros.rate_limits,default,test_limits,test_rate_limits,$(MACRO_READ_X_OPTIONS)))
 
-MACRO_LOADER_TESTS := second_full_load_under_traffic air_reload_under_traffic multigroup_degree3
+MACRO_LOADER_TESTS := second_full_load_under_traffic partner_group_under_traffic \
+  air_reload_under_traffic multigroup_degree3
 $(foreach test,$(MACRO_LOADER_TESTS),\
   $(eval $(call top_test,macros.$(test),default,test_loader,test_$(test),$(MACRO_READ_X_OPTIONS))))
 
