@@ -56,6 +56,37 @@ module pmd_top
   // SIZES AND PAYLOADS
   `include "pmd_payload.svh"
 
+  // CONFIGURATION CHECKS
+  if (CFG.BINS < 2 || CFG.BINS > 6) begin : g_bins_unsupported
+    $fatal(1, "BINS %0d is not supported (2 to 6)", CFG.BINS);
+  end
+
+  if (CFG.MATERIALS < 1 || CFG.MATERIALS > 8) begin : g_materials_unsupported
+    $fatal(1, "MATERIALS %0d is not supported (1 to 8)", CFG.MATERIALS);
+  end
+
+  if (CFG.MAX_DEGREE < 2 || CFG.MAX_DEGREE > 4) begin : g_degree_unsupported
+    $fatal(1, "MAX_DEGREE %0d is not supported (2 to 4)", CFG.MAX_DEGREE);
+  end
+
+  if (CFG.LANES != 4 && CFG.LANES != 8 && CFG.LANES != 16) begin : g_lanes_unsupported
+    $fatal(1, "LANES %0d is not supported (4, 8 or 16)", CFG.LANES);
+  end
+
+  if (CFG.PIXELS_MAX < 256 || CFG.PIXELS_MAX > 16384 || (CFG.PIXELS_MAX & (CFG.PIXELS_MAX - 1)) != 0)
+  begin : g_pixels_unsupported
+    $fatal(1, "PIXELS_MAX %0d is not supported (a power of two from 256 to 16384)", CFG.PIXELS_MAX);
+  end
+
+  if (CFG.GROUPS < 2 || CFG.GROUPS > 256 || (CFG.GROUPS & (CFG.GROUPS - 1)) != 0)
+  begin : g_groups_unsupported
+    $fatal(1, "GROUPS %0d is not supported (a power of two from 2 to 256)", CFG.GROUPS);
+  end
+
+  if (ADDR_W > 64) begin : g_addr_unsupported
+    $fatal(1, "ADDR_W %0d is not supported (up to 64)", ADDR_W);
+  end
+
   // RESET
   logic rst_n;
 
