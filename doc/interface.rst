@@ -73,23 +73,22 @@ Performance
 ~~~~~~~~~~~
 
 With no output stall, the front end (count-rate correction, logarithm and
-bad-pixel replacement) takes BINS + 3 cycles a pixel, and two more log cycles
-on the first pixel of a view for the flux norm. The Horner lanes take
-ROUNDS(d) cycles a pixel. The front end starts a pixel no later than it hands
-the previous one to the lanes, so a view of PPV pixels takes at most
+bad-pixel replacement) takes F = max(BINS + 2, 5) cycles a pixel, and two more
+log cycles on the first pixel of a view for the flux norm. The Horner lanes
+take ROUNDS(d) cycles a pixel. The front end starts a pixel no later than it
+hands the previous one to the lanes, so a view of PPV pixels takes at most
 
 .. code-block:: text
 
-   (PPV - 1) * max(ROUNDS(d), BINS + 3) + max(ROUNDS(d), BINS + 5)
+   (PPV - 1) * max(ROUNDS(d), F) + max(ROUNDS(d), F + 2)
 
 cycles, measured between equivalent points of consecutive back-to-back views
 (a single view with pipeline fill and drain measures slightly more). When the
-lanes limit the rate with two cycles to spare (ROUNDS(d) >= BINS + 5), the
-flux norm is hidden and a view takes at most ROUNDS(d) * PPV cycles. When the
-front end limits it (ROUNDS(d) <= BINS + 3), a view takes at most
-(BINS + 3) * PPV + 2 cycles.
+lanes limit the rate with two cycles to spare (ROUNDS(d) >= F + 2), the flux
+norm is hidden and a view takes at most ROUNDS(d) * PPV cycles. When the front
+end limits it (ROUNDS(d) <= F), a view takes at most F * PPV + 2 cycles.
 
-At the default build and degree 3 (ROUNDS 14, BINS + 5 = 9) this is 14 cycles
+At the default build and degree 3 (ROUNDS 14, F + 2 = 8) this is 14 cycles
 a pixel at 425 MHz over a view of 4,096 pixels. The ``throughput`` run checks
 this bound at the input and at the output.
 

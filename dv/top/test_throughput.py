@@ -15,7 +15,7 @@ TARGET_DEGREE = 3
 
 def specified_view_cycles(config, degree, pixels):
     """Upper bound on the cycles of one view from the specification's pipeline figures."""
-    front_end = config.BINS + 3
+    front_end = max(config.BINS + 2, 5)
     pixel = max(config.rounds(degree), front_end)
     first_pixel = max(config.rounds(degree), front_end + 2)
     return (pixels - 1) * pixel + first_pixel
