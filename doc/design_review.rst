@@ -4,8 +4,10 @@ Design review
 The block plan was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show. A second reading of the plan added R11 to R15, and the
-protocol model added R16. Every fault below was fixed in the plan before the
-RTL was written, and the fix is part of the interface specification.
+protocol model added R16. Each of these was fixed in the plan before the RTL
+was written, and the fix is part of the interface specification. A reading of
+the RTL against the specification before the release added R17, which was
+fixed in the RTL.
 
 Tests are named by their ``make test`` run, and a case is reported as the run name
 followed by the test function. The model run is ``model/run.sh`` (``make model``),
@@ -149,3 +151,16 @@ reports every named fault as caught.
      - hang
      - A waiting header pads a short view even while headers are held.
      - protocol.quiesce_pads_short_view; model fault hold_blocks_padding
+   * - R17
+     - At the default build a coefficient bank is built from 64-bit macros
+       that hold two 24-bit words a line, and the word was picked by the
+       group's low bit. Group 5 is loaded while group 4 is live, so the
+       loader writes a line in the cycle a lane reads it. The macro gives no
+       read data for that case, and the lane can take a wrong coefficient.
+     - data corruption
+     - The row's low bit picks the word of a line, so a line never holds two
+       groups. The wrapper asserts that no macro line is read and written in
+       one cycle.
+     - loader.partner_group_under_traffic,
+       macros.partner_group_under_traffic (its line assertion fires on the
+       old layout)
