@@ -5,6 +5,7 @@ rtl/pmd_reset_sync.sv
 rtl/pmd_ram_1p.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_fifo.sv
+rtl/pmd_progress_check.sv
 rtl/pmd_ingress.sv
 rtl/pmd_rate_corr.sv
 rtl/pmd_log_unit.sv

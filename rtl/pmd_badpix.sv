@@ -205,6 +205,7 @@ module pmd_badpix
   assign out_data_o  = out_data_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_data_i
@@ -233,5 +234,30 @@ module pmd_badpix
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
   else $error("handshake unknown");
+
+  // PROGRESS
+  // A bad pixel inside a row waits in the centre until the stage upstream offers its right
+  // neighbour, so those cycles are left out of its latency.
+  logic neighbour_wait;
+
+  assign neighbour_wait = center_valid_q && center_replace && !center_q.tag.row_end &&
+      !look_valid_q;
+
+  pmd_progress_check #(
+      .WAIT_BASE     (0),
+      .WAIT_STALLS   (1),
+      .LATENCY_BASE  (3),
+      .LATENCY_STALLS(3)
+  ) u_progress_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_i (in_ready_o),
+      .out_valid_i(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .exempt_i   (neighbour_wait)
+  );
+
+`endif
 
 endmodule

@@ -290,6 +290,7 @@ module pmd_log_norm
   assign out_data_o  = out_data_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_data_i
@@ -316,5 +317,23 @@ module pmd_log_norm
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
   else $error("handshake unknown");
+
+  // PROGRESS
+  pmd_progress_check #(
+      .WAIT_BASE     (BINS + 1),
+      .WAIT_STALLS   (3),
+      .LATENCY_BASE  (6),
+      .LATENCY_STALLS(4)
+  ) u_progress_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_i (in_ready_o),
+      .out_valid_i(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .exempt_i   (1'b0)
+  );
+
+`endif
 
 endmodule

@@ -472,6 +472,23 @@ module pmd_rate_corr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rate_read && table_hit |-> rate_write_addr != rate_read_addr)
   else $error("rate table write hit the entry being read");
+
+  // PROGRESS
+  pmd_progress_check #(
+      .WAIT_BASE     (PERIOD - 1),
+      .WAIT_STALLS   (1),
+      .LATENCY_BASE  ((PERIOD << 1) + 4),
+      .LATENCY_STALLS(3)
+  ) u_progress_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_i (in_ready_o),
+      .out_valid_i(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .exempt_i   (1'b0)
+  );
+
 `endif
 
 endmodule
