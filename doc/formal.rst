@@ -103,6 +103,35 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - GROUPS 4, PIXELS_MAX 256
      - smtbmc, induction depth 1, unbounded
      - 25
+   * - ``rate_corr_progress``
+     - pmd_rate_corr
+     - with the output stalled at most R cycles in a row, a held input waits at most R + 1
+       cycles for its handshake, a pixel leaves at most 3R + 6 cycles after its handshake, and
+       pixels leave in order
+     - BINS 2, PIXELS_MAX 256, R = 3
+     - abc pdr, unbounded
+     - 70
+   * - ``log_norm_progress``
+     - pmd_log_norm with pmd_log_unit
+     - as ``rate_corr_progress``, with an input wait of at most 2R + 1 cycles (a view's first
+       pixel included) and a latency of at most 4R + 3 cycles
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 180
+   * - ``badpix_progress``
+     - pmd_badpix
+     - as ``rate_corr_progress``, with an input wait of at most R cycles and a latency of at
+       most 3R + 3 cycles, not counting the cycles in which a bad pixel inside a row waits for
+       its right neighbour
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 10
+   * - front-end progress (cover tasks)
+     - as above
+     - each wait and latency bound above is reached exactly
+     - as above
+     - smtbmc cover, depth 30
+     - 4
    * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
      - as above
      - every checked case is reachable (views with pads and cuts, four bursts outstanding, a
@@ -132,6 +161,9 @@ the specification places on the environment or that the register file enforces.
 * The ``out_pack`` proof replaces the lanes by an environment that returns each issued result
   once, in any order. The ``credits`` and ``progress`` proofs run the real lanes, with
   coefficients, map entries and pixel data free.
+* The front-end progress proofs hold reset only in the first cycle. The input holds a pixel
+  and its tag until the handshake, and the output may be stalled for at most R = 3 cycles in a
+  row. Table writes and pixel data are free.
 * The ``progress`` proof holds TREADY high and assumes that the record of a view is present once
   a later pixel has reached the distributor, because the next header has closed the view by
   then.
@@ -146,9 +178,27 @@ Limits
   the longest wait before issue that a cover run reached at the proof size is 19 cycles against
   the 126 proved. Credits, not only lanes, can hold a ready pixel even with TREADY high, when
   epochs of different degrees are in flight.
-* The wait from the input stream to the distributor is not proved. The ingress and the front end
-  are valid/ready stages that take BINS + 3 cycles a pixel, and their rates are checked by the
-  throughput test.
+* The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
+  worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
+  They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose
+  unstalled input wait is set by the schedule (PERIOD - 1 and BINS + 1 cycles).
+* The bounds add up as follows. The input wait W(R) of a stage is the R of the stage upstream,
+  and the latencies add. With the distributor holding its input for at most 3 cycles, the
+  bad-pixel replacer holds its input for at most 3 cycles (proved) and a pixel leaves it within
+  12. The log stage, at R = 3, holds its input for at most 7 cycles and a pixel leaves it within
+  15. The rate corrector would then need R = 7, but it is proved only at R = 3, so the sum from
+  the input stream to the distributor is not closed.
+* The ingress has no progress proof. A beat taken at the input is offered at the ingress output
+  in the next cycle (``ingress`` proof), and it then waits for the rate corrector's ready only.
+  A header waits for the pads of a short view, for the record FIFO, and for ``hold_header``,
+  and none of this is bounded by a proof.
+* A bad pixel inside a row waits in the bad-pixel replacer for its right neighbour, which the
+  input stream decides. Its bound starts at the handshake of that neighbour.
+* The concurrent assertions ``input_wait_bounded`` and ``latency_bounded`` of pmd_rate_corr,
+  pmd_log_norm and pmd_badpix (one shared checker, ``pmd_progress_check``) check the same rules
+  in simulation against the longest output stall seen so far, with bounds written for every
+  build. They are looser than the proved values at BINS 2 and were only checked by the test
+  runs.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
 * Liveness is proved only as the two bounds above. The ingress rules are safety properties.

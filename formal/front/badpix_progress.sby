@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_badpix.sv pmd_badpix_progress_formal.sv -G STALL_MAX=3 --top pmd_badpix_progress_formal
+prep -top pmd_badpix_progress_formal
+
+[files]
+rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
+rtl/pmd_ram_1r1w.sv
+rtl/pmd_badpix.sv
+formal/front/pmd_badpix_progress_formal.sv

@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 --top pmd_rate_corr_progress_formal
+prep -top pmd_rate_corr_progress_formal
+
+[files]
+rtl/pmd_pkg.sv
+rtl/pmd_payload.svh
+rtl/pmd_ram_1r1w.sv
+rtl/pmd_rate_corr.sv
+formal/front/pmd_rate_corr_progress_formal.sv
