@@ -6,7 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 import calibration as cal
 from axi_memory import AxiMemory
 from pmd_model import Config
-from pmd_tb import (ACTIVE_DEGREE, BUILD0, BUILD1, CLOCK_PERIOD_PS, COMMIT_WINDOW,
+from pmd_tb import (ACTIVE_DEGREE, BUILD0, BUILD1, CLOCK_PERIOD_PS,
                     COUNTER_REGISTERS, CTRL, DEGREE, DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT,
                     FLUX_REF, ID, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS, LOAD_CTRL, LOAD_STATUS,
                     OUT_SHIFT, PIXELS_PER_VIEW, RATE_SHIFT, ROW_PIXELS, SAT_LEVEL, STARVE_MIN,
@@ -37,7 +37,6 @@ class ResetTestbench(Testbench):
     def __init__(self, dut, **options):
         super().__init__(dut, config=build_config(dut), **options)
         self.reset_fell = False
-        self.uncalibrated = True
         cocotb.start_soon(self._watch_reset())
 
     async def _watch_reset(self):
@@ -51,32 +50,11 @@ class ResetTestbench(Testbench):
         if self.reset_fell and dut.rst_ni.value:
             if not self.in_reset:
                 self.events.append((self.cycle, "reset", None))
+                self.calibrated = False
             self.in_reset = True
             self.reset_release_samples = 0
         self.reset_fell = False
         super()._sample(dut)
-        if self.in_reset:
-            self.uncalibrated = True
-
-    def _place_commit(self, cycle):
-        # Before the first commit after a reset no beat can be taken, so a beat accepted in the
-        # commit window (a pixel held through the reset, say) follows the commit. The shared
-        # placement puts pixel beats ahead of it, so the commit goes before every beat here.
-        if not self.uncalibrated:
-            super()._place_commit(cycle)
-            return
-        self.uncalibrated = False
-        position, commit_cycle = len(self.events), cycle - 1
-        for index in range(len(self.events) - 1, -1, -1):
-            event_cycle, kind, _ = self.events[index]
-            if event_cycle < cycle - COMMIT_WINDOW:
-                break
-            if kind == "in":
-                position, commit_cycle = index, event_cycle
-        self.events.insert(position, (commit_cycle, "commit", None))
-        self.commits_seen += 1
-        self.commit_cycles.append(cycle)
-        cocotb.start_soon(self._clear_commit_irq())
 
 
 # RESET VALUES
