@@ -529,8 +529,9 @@ pixel, and the last pixel of a view never waits for the next view.
 Range check and group
 ~~~~~~~~~~~~~~~~~~~~~
 
-A pixel with any x_b > X_MAX gets RANGE. A starved bin (0xFFFF) therefore
-sets RANGE whenever X_MAX is below 0xFFFF. The pixel's calibration group is
+A pixel with any x_b > X_MAX gets RANGE, where x_b are the values after
+bad-pixel replacement. A starved bin (0xFFFF) therefore sets RANGE whenever
+X_MAX is below 0xFFFF. The pixel's calibration group is
 MAP[p] of its epoch and its degree d is the epoch's degree.
 
 Polynomial
@@ -972,8 +973,11 @@ so that it never straddles a 64-bit beat.
        coefficient in bits [23:0]. Slots k >= SLOTS(d) are padding (zero
        in generated images).
 
-Padding every group to ROUNDS(d) * LANES slots makes each group start at bank
-0 and puts the two coefficients of a beat into two different banks. Per-pixel
+Bits [31:24] of a RATE or COEF word and the fourth word of a RATE segment
+are ignored. Padding slots are stored but never read, so their contents do not
+matter beyond the CRC. Padding every group to ROUNDS(d) * LANES slots makes
+each group start at bank 0 and puts the two coefficients of a beat into two
+different banks. Per-pixel
 tables always cover PIXELS_MAX pixels whatever PIXELS_PER_VIEW is.
 
 AXI reads
