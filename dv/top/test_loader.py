@@ -65,6 +65,18 @@ async def views_until(tb, stream, predicate, count=256, limit=64):
     raise TestbenchError("condition not reached while streaming views")
 
 
+async def reload_under_traffic(tb, stream, second):
+    """Load every table of a second set while views stream, then views under the new set."""
+    commits = await tb.start_list(cal.table_list(second), second.params())
+    await views_until(tb, stream, lambda: tb.commits_seen > commits)
+    stream.calibration = second
+    for _ in range(2):
+        stream.view(256)
+    status = await tb.wait_list_end()
+    assert (status >> 8) & 0xF == 0, f"the second list ended with error {(status >> 8) & 0xF}"
+    await tb.finish()
+
+
 @cocotb.test()
 async def test_second_full_load_under_traffic(dut):
     tb, first, stream = await ready(dut, seed=21)
@@ -72,15 +84,7 @@ async def test_second_full_load_under_traffic(dut):
     tb.set_backpressure(0.1, burst=5)
     for _ in range(2):
         stream.view(256)
-    second = other_calibration(tb, first, 22)
-    commits = await tb.start_list(cal.table_list(second), second.params())
-    await views_until(tb, stream, lambda: tb.commits_seen > commits)
-    stream.calibration = second
-    for _ in range(2):
-        stream.view(256)
-    status = await tb.wait_list_end()
-    assert (status >> 8) & 0xF == 0, f"second list ended with error {(status >> 8) & 0xF}"
-    await tb.finish()
+    await reload_under_traffic(tb, stream, other_calibration(tb, first, 22))
 
 
 @cocotb.test()
@@ -90,15 +94,7 @@ async def test_partner_group_under_traffic(dut):
     tb.set_input_gaps(0.05, burst=3)
     tb.set_backpressure(0.05, burst=3)
     stream.view(256)
-    second = partner_calibration(tb, first, 2700)
-    commits = await tb.start_list(cal.table_list(second), second.params())
-    await views_until(tb, stream, lambda: tb.commits_seen > commits)
-    stream.calibration = second
-    for _ in range(2):
-        stream.view(256)
-    status = await tb.wait_list_end()
-    assert (status >> 8) & 0xF == 0, f"partner list ended with error {(status >> 8) & 0xF}"
-    await tb.finish()
+    await reload_under_traffic(tb, stream, partner_calibration(tb, first, 2700))
 
 
 @cocotb.test()
