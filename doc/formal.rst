@@ -131,7 +131,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - each wait and latency bound above is reached exactly
      - as above
      - smtbmc cover, depth 30
-     - 4
+     - 20
    * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
      - as above
      - every checked case is reachable (views with pads and cuts, four bursts outstanding, a

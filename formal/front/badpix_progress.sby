@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_badpix.sv pmd_badpix_progress_formal.sv -G STALL_MAX=3 --top pmd_badpix_progress_formal
+read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_badpix.sv pmd_stage_progress_formal.sv pmd_badpix_progress_formal.sv -G STALL_MAX=3 --top pmd_badpix_progress_formal
 prep -top pmd_badpix_progress_formal
 
 [files]
@@ -20,4 +20,5 @@ rtl/pmd_pkg.sv
 rtl/pmd_payload.svh
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_badpix.sv
+formal/front/pmd_stage_progress_formal.sv
 formal/front/pmd_badpix_progress_formal.sv

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 --top pmd_log_norm_progress_formal
+read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 --top pmd_log_norm_progress_formal
 prep -top pmd_log_norm_progress_formal
 
 [files]
@@ -22,4 +22,5 @@ rtl/pmd_ram_1p.sv
 rtl/pmd_log_norm.sv
 rtl/pmd_log_table.sv
 rtl/pmd_log_unit.sv
+formal/front/pmd_stage_progress_formal.sv
 formal/front/pmd_log_norm_progress_formal.sv
