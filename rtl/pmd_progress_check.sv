@@ -1,7 +1,5 @@
 // Input wait and pixel latency of an in-order valid/ready stage, checked in simulation only.
-module pmd_progress_check
-  import pmd_pkg::times;
-#(
+module pmd_progress_check #(
     parameter int unsigned WAIT_BASE      = 0,
     parameter int unsigned WAIT_STALLS    = 1,
     parameter int unsigned LATENCY_BASE   = 0,
@@ -18,6 +16,16 @@ module pmd_progress_check
 );
 
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+
+  // factor times value by repeated addition, since the factors are small and no multiply is wanted
+  function automatic logic [31:0] scaled(int unsigned factor, logic [31:0] value);
+    logic [31:0] sum;
+    sum = '0;
+    for (int unsigned step = 0; step < factor; step++) begin
+      sum = sum + value;
+    end
+    return sum;
+  endfunction
 
   // Both bounds grow with R, the longest run of output stall seen so far.
   logic                         in_take;
@@ -41,8 +49,8 @@ module pmd_progress_check
   assign out_take = out_valid_i && out_ready_i;
   assign out_stalled = out_valid_i && !out_ready_i;
   assign stall_seen = (out_stalled && stall_run_q >= stall_max_q) ? stall_run_q + 1 : stall_max_q;
-  assign wait_bound = 32'(WAIT_BASE) + 32'(times(WAIT_STALLS, stall_seen));
-  assign latency_bound = 32'(LATENCY_BASE) + 32'(times(LATENCY_STALLS, stall_seen));
+  assign wait_bound = 32'(WAIT_BASE) + scaled(WAIT_STALLS, stall_seen);
+  assign latency_bound = 32'(LATENCY_BASE) + scaled(LATENCY_STALLS, stall_seen);
   assign latency = cycle_q - entry_cycle_q[departed_q] -
       (exempt_total_q - entry_exempt_q[departed_q]);
 
