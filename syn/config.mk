@@ -27,11 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # The core is given by its corners, because the macro columns need a known height. 262.44 um
 # holds six RAMs or seven register files a column, and the width sets the channels between the
-# columns (8.64 um here). The cells fill only the channels and the strip above the register
+# columns (9.072 um here). The cells fill only the channels and the strip above the register
 # files, so the target density is well above the platform's.
-export DIE_AREA = 0 0 206.82 264.6
-export CORE_AREA = 1.08 1.08 205.74 263.52
-export PLACE_DENSITY = 0.97
+export DIE_AREA = 0 0 209.412 264.6
+export CORE_AREA = 1.08 1.08 208.332 263.52
+export PLACE_DENSITY = 0.95
 
 # REPORTS
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_grt.tcl
