@@ -60,21 +60,22 @@ Whole block, flat build:
 =================================== =============== ========================
 Figure                              Value           Measured by
 =================================== =============== ========================
-Worst slack (layout estimate)       0 ps (met)      ``make synth``
-Latest path                         output TREADY   ``make synth``
-                                    to the view
-                                    statistics
-                                    counters
-Cells                               50,008          ``make synth``
-Total area                          41,107 um2      ``make synth``
-Standard-cell area                  6,984 um2       ``make synth``
+Worst slack (layout estimate)       +2 ps (met)     ``make synth``
+Latest path                         lane depth      ``make synth``
+                                    register to the
+                                    lane's RANGE
+                                    flag (pre-add
+                                    saturation)
+Cells                               50,035          ``make synth``
+Total area                          41,112 um2      ``make synth``
+Standard-cell area                  6,989 um2       ``make synth``
 Macro area                          34,123 um2      ``make synth``
 Flops                               10,919          ``make synth``
 Multipliers (Yosys ``$mul``)        10 (limit 10)   ``make multipliers``
 =================================== =============== ========================
 
-The sequential cells take 3,436 um2 of the standard-cell area. By the synthesis tool's own guess
-without loads, a build for speed would have some 630 ps to spare, so the small slack is area
+The sequential cells take 3,437 um2 of the standard-cell area. By the synthesis tool's own guess
+without loads, a build for speed would have some 660 ps to spare, so the small slack is area
 traded for time. At medium effort the same text gave 52,156 cells and 41,199 um2 and missed the
 estimate by 1 ps, which is why the script runs at high effort. The slack moves by some 15 ps
 between builds of nearly the same text, because the synthesis tool draws the cells anew.
@@ -132,33 +133,47 @@ no Verilog model in synthesis. The wrappers hold no multiplier in either form.
 Units
 -----
 
-Each unit built apart (``make synth-units``). The latest path is the one with the least slack of
-those that end at a data pin of the unit. Paths that start at a unit port begin in the unit before
-it. The ``pmd_rate_corr`` row is from the build with the rate table in a RAM, and the other rows
-are from the build before it. The whole design meets by 4 ps in both, and the flat build by 4 ps.
+Each unit is also built apart with its ports kept (``make synth-units``), so that the layout
+estimate gives an area and a latest path for every unit. The cell area leaves out the unit's
+macros, and the flops are its flip-flop cells. The estimate lists the four latest paths of each
+kind (from a port or a register, to a port or a register) in every unit, and the table gives the
+one with the least slack of those that end at a flop or macro data pin inside the unit. Paths that
+start at a unit port begin in the unit before it. Paths from ``rst_ni`` to asynchronous set and
+reset pins are recovery checks and are left out. The least slack among them is +19 ps
+(``pmd_stats``).
 
 ================= ========== ========== ====== ================================================= =========
 Unit              Cells      Macros     Flops  Latest path                                       Slack
                   (um2)      (um2)                                                               (ps)
 ================= ========== ========== ====== ================================================= =========
-pmd_ingress       267        0          511    ``s_axis_tuser_i`` to ``index_q``                 +143
-pmd_rate_corr     453        275        726    ``operand_b_q`` to ``product_q`` (multiply)       +11
-pmd_log_norm      536        22,015     545    ``out_ready_i`` to log unit ``shift_fraction_q``  +52
-pmd_badpix        174        275        347    ``table_write_i`` to bad-map macro data           +17
-pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +128
-pmd_coef_store    312        11,558     322    ``table_write_i`` to group-map macro data         +19
-pmd_horner_array  2,858      0          3,576  lane ``depth_q`` to ``s1_operand_q``              +4
-pmd_out_pack      521        0          1,009  ``result_i`` to ``entry_q``                       +11
-pmd_cal_loader    714        0          1,015  ``m_axi_arready_i`` to fetch ``page_q``           +102
-pmd_view_seq      209        0          370    ``pixel_in_i`` to ``in_flight_q``                 +21
-pmd_stats         360        0          622    ``beat_i`` to ``counters_q``                      +88
-pmd_regs          195        0          241    ``paddr_i`` to ``desc_base_q``                    +131
+pmd_ingress       264        0          511    ``s_axis_tvalid_i`` to ``index_q``                +167
+pmd_rate_corr     445        275        719    ``out_ready_i`` to ``out_q``                      +18
+pmd_log_norm      518        22,015     545    air RAM ``read_row_q`` to ``out_data_q``          +40
+pmd_badpix        173        275        345    ``table_write_i`` to bad-map macro data           +19
+pmd_distrib       893        0          2,038  ``lane_ready_i`` to ``operand_o``                 +241
+pmd_coef_store    308        11,558     322    ``table_write_i`` to group-map macro data         +22
+pmd_horner_array  2,812      0          3,576  lane ``s2_depth_q`` to ``stack_q``                -3
+pmd_out_pack      511        0          1,009  ``result_i`` to ``entry_q``                       +47
+pmd_cal_loader    712        0          1,015  ``m_axi_arready_i`` to fetch ``page_q``           +186
+pmd_view_seq      210        0          370    ``pixel_in_i`` to ``in_flight_q``                 +26
+pmd_stats         361        0          622    ``beat_i`` to ``counters_q``                      +61
+pmd_regs          210        0          277    ``paddr_i`` to ``irq_q``                          +123
 ================= ========== ========== ====== ================================================= =========
 
-Building units apart costs about 1% of area against the flat build. A unit built apart gets a
-time budget at each of its ports, and the segments from an output register to its port show up to
-13 ps below zero (``pmd_regs`` ``enable_o``, ``pmd_stats`` outputs). These are shares of paths that
-end in the next unit and meet as a whole.
+The build apart has 56,415 cells, 11,351 flops and 41,549 um2, of which 34,123 um2 are the same
+macros as in the flat build. By the layout estimate it misses the 2,350 ps clock by 3 ps, on the
+``pmd_horner_array`` path of the table. That is 0.1% of the period, well inside the 3% by which
+routed layouts usually differ from the estimate. The flat build of ``make synth`` is the one that
+is laid out, and it is the reference for area and timing (see Results). Against it, building the
+units apart adds 6,380 cells, 432 flops and 437 um2, all of it standard cells and about 1% of the
+total area.
+
+A unit built apart gets a time budget at each of its ports. In six units the segments that end
+at an output port fall a few picoseconds below zero, the least being -8.7 ps (``pmd_stats``
+``stat_min_o``). The top level shows the same on the wires between units, down to -8.8 ps from
+``pmd_out_pack`` ``m_axis_tvalid_o`` to ``pmd_stats`` ``beat_i``. These segments are shares of
+paths that end in the next unit. The 3 ps miss of the whole build is the ``pmd_horner_array``
+path, not one of them.
 
 Elaboration warnings
 --------------------
@@ -234,12 +249,12 @@ minimum and maximum delay and ``rst_ni`` keeps its false path. The target runs o
 =================== ==========================================================================
 Setting             Value
 =================== ==========================================================================
-Floorplan           core of 204.7 x 262.4 um (``CORE_AREA``), 1.08 um inside the die, 80.0%
+Floorplan           core of 207.3 x 262.4 um (``CORE_AREA``), 1.08 um inside the die, 79.3%
                     utilization
 Macros              36 ``fakeram_256x64`` and 34 ``fakeregfile_128x64``, LEF and Liberty from the
                     platform, 2 um halo
 Macro placement     ``syn/pnr_macros.tcl``, pairs of columns on a 0.432 um grid in x
-Placement density   0.97 (``PLACE_DENSITY``)
+Placement density   0.95 (``PLACE_DENSITY``)
 Corners             WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), each with the macro
                     libraries, which have a single corner
 Hold repair         the flow's own, with no margin of ours
@@ -270,7 +285,7 @@ keep R0 with their pins to the left, the two orientations that routed clean.
 The script takes the macros and their sizes from the design and fills each column as high as the
 core allows. It then picks the widest channel on the grid for which every column fits, so the core
 width alone sets the channels. The core height of 262.44 um holds six RAMs or seven register files
-a column, which gives five pairs and one RAM column with six channels of 8.64 um. The cells fill
+a column, which gives five pairs and one RAM column with six channels of 9.072 um. The cells fill
 only these channels and the strip of about 15 um above the register files, so ``PLACE_DENSITY``
 is set far above the platform's 0.60. The channel rows are shorter than the tap distance, and the
 tap cells that the flow puts at both ends of every row are their only taps.
@@ -280,8 +295,9 @@ Floorplan size
 
 Area comes first for this block, so we shrank the core in steps and kept the smallest that meets
 the sign-off below. Each step was a full ``make pnr``. The first row is the earlier result, and the
-next three ran on the 52,156-cell netlist of the synthesis at medium effort. The others ran on the
-50,008-cell netlist of the current text.
+next three ran on the 52,156-cell netlist of the synthesis at medium effort. The next seven ran on
+the 50,008-cell netlist of an earlier text, and the last three on the 50,035-cell netlist of the
+current text, on which the earlier choice of 204.7 um no longer routes.
 
 ============= ========= ========== ===== ======= ========== ========= ============================
 Core (um)     Columns   Channels   Util. Density WC setup   BC hold   Result
@@ -294,13 +310,17 @@ Core (um)     Columns   Channels   Util. Density WC setup   BC hold   Result
 212.4 x 262.4 paired    9.936      77.3% 0.85    +92.2 ps   +8.8 ps   passes
 209.8 x 262.4 paired    9.504      78.6% 0.90    +66.2 ps   +12.7 ps  passes
 207.3 x 262.4 paired    9.072      79.3% 0.95    +75.9 ps   +4.2 ps   passes
-204.7 x 262.4 paired    8.640      80.0% 0.97    +72.5 ps   +12.1 ps  passes, chosen
+204.7 x 262.4 paired    8.640      80.0% 0.97    +72.5 ps   +12.1 ps  passes
 202.1 x 262.4 paired    8.208      80.1% 0.98    -14,571 ps -84.2 ps  fails, timing not repaired
                                                  (global    (global
                                                  route)     route)
 202.1 x 262.4 paired,   9.072      81.2% 0.95    -88.3 ps   +5.1 ps   fails, 60 router violations
               0.56 um                            (global    (global
               apart                              route)     route)
+209.8 x 262.4 paired    9.504      78.6% 0.90    +78.4 ps   +15.0 ps  passes
+207.3 x 262.4 paired    9.072      79.3% 0.95    +59.7 ps   +7.1 ps   passes, chosen
+204.7 x 262.4 paired    8.640      n/a   0.97    n/a        n/a       fails, global route
+                                                                      congestion too high
 ============= ========= ========== ===== ======= ========== ========= ============================
 
 Channels are in um. The first two rows are the placement of the previous script at a core
@@ -322,10 +342,11 @@ The two failed sizes:
   flow stopped at the extraction of the final report. WC setup was already -88.3 ps after global
   route, on ``m_axis_tready`` to the view statistics counters.
 
-The block is now bound by its channels. Of the 204.7 um of width, 142 um are macros, 8 um are
-back-to-back gaps and 52 um are channels, of which 24 um are halos. Each 0.432 um taken off the
-channels saves 2.6 um of width but also takes about 680 um2 of cell rows, and at 8.64 um the
-global placer already finds the free rows 86% full before repair adds its buffers.
+The block is now bound by its channels. Of the 207.3 um of width, 142 um are macros, 8 um are
+back-to-back gaps and 54 um are channels, of which 24 um are halos. Each 0.432 um taken off the
+channels saves 2.6 um of width but also takes about 680 um2 of cell rows. At 8.64 um the earlier
+netlist still routed with the free rows 86% full after global placement, and the current one
+stops in global route. The step back costs 680 um2 of core area.
 
 How the figures are measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,23 +370,23 @@ prints the figures after global route also when the flow stops before its final 
 Results
 ~~~~~~~
 
-The default build at 50,008 cells meets the sign-off in the core of 204.7 x 262.4 um, and the
+The default build at 50,035 cells meets the sign-off in the core of 207.3 x 262.4 um, and the
 routed netlist is equivalent to the RTL.
 
 =========================== ============= ============= ==============
 Figure                      After global  Sign-off      Measured by
                             route
 =========================== ============= ============= ==============
-WC setup slack              +34.1 ps      +72.5 ps      ``make pnr``
-WC hold slack               +0.3 ps       +29.8 ps      ``make pnr``
-BC setup slack              +662.7 ps     +659.7 ps     ``make pnr``
-BC hold slack               +4.2 ps       +12.1 ps      ``make pnr``
+WC setup slack              +7.5 ps       +59.7 ps      ``make pnr``
+WC hold slack               +0.3 ps       +53.9 ps      ``make pnr``
+BC setup slack              +544.4 ps     +545.1 ps     ``make pnr``
+BC hold slack               +2.4 ps       +7.1 ps       ``make pnr``
 Unrouted nets                             0             ``make pnr``
 Router violations                         0             ``make pnr``
-Core area                   53,711 um2    53,711 um2    ``make pnr``
+Core area                   54,391 um2    54,391 um2    ``make pnr``
 Macro area                  34,831 um2    34,831 um2    ``make pnr``
-Standard-cell area          8,122 um2     8,122 um2     ``make pnr``
-Utilization                 80.0%         80.0%         ``make pnr``
+Standard-cell area          8,290 um2     8,290 um2     ``make pnr``
+Utilization                 79.3%         79.3%         ``make pnr``
 Routed equivalence                        equivalent    ``make pnr``
                                           (exit 0)
 =========================== ============= ============= ==============
@@ -375,41 +396,41 @@ The worst paths at sign-off:
 =========== ================================================================================
 Check       Path
 =========== ================================================================================
-WC setup    ``u_horner_array`` lane 5, ``depth_q[0]`` to ``range_q[1]``
-WC hold     ``s_axis_tdata[22]`` to ``u_ingress.view_q[22]``
+WC setup    ``u_horner_array`` lane 1, ``s1_x_q[2]`` to ``s2_value_q[39]`` (the multiply)
+WC hold     ``m_axi_rdata[26]`` to ``u_cal_loader.beat_data_q[26]``
 BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
-BC hold     ``u_coef_store.read_addr_q[44]`` to the read address of a coefficient-bank macro
+BC hold     ``u_coef_store.read_addr_q[43]`` to the read address of a coefficient-bank macro
 =========== ================================================================================
 
-The reset recovery checks meet by 1,084 ps at WC and the removal checks by 68.4 ps at BC. The
+The reset recovery checks meet by 1,092 ps at WC and the removal checks by 78.5 ps at BC. The
 flow's hold repair was enough at both corners, so ``HOLD_SLACK_MARGIN`` is left at its default.
 The standard-cell area includes the buffers and resized cells of repair and the clock tree. Note
 that the utilization leaves out the tap cells, which the flow's own ``report_design_area`` counts
-(81%).
+(80%).
 
 The routed netlist (``6_final.v``) is proved against the RTL with the job of
 ``make equivalence``, so the conditions listed under the netlist checks hold for it too. The
 70 macros are compared at their pins.
 
-Run times of one ``make pnr`` on four threads, with other jobs on the machine:
+Run times of one ``make pnr`` on four threads, with the netlist of ``make synth`` already built
+and other jobs loading the machine:
 
 ====================================== =========
 Step                                   Time
 ====================================== =========
-Synthesis                              43 s
-Floorplan and macro placement          11 s
-Placement and repair                   59 s
-Clock tree and hold repair             1 min 41 s
-Global route and repair                1 min 39 s
-Detailed route                         1 min 1 s
-Fill, GDS merge and final reports      35 s
-Routed equivalence (reference and      2 min 39 s
+Floorplan and macro placement          17 s
+Placement and repair                   1 min 5 s
+Clock tree and hold repair             1 min 19 s
+Global route and repair                3 min 2 s
+Detailed route                         1 min 34 s
+Fill, GDS merge and final reports      59 s
+Routed equivalence (reference and      4 min 49 s
 proof)
-Whole target                           10 min 20 s
+Whole target, without synthesis        13 min 6 s
 ====================================== =========
 
-The flat netlist goes through the flow in about six minutes, so it is taken whole and not unit by
-unit.
+The flat netlist goes through the flow in about eight minutes, so it is taken whole and not unit
+by unit.
 
 Not run, or not judged:
 
@@ -420,8 +441,3 @@ Not run, or not judged:
 * No gate-level simulation runs on the routed netlist. ``make gatesim`` uses the netlist of
   ``make synth``.
 
-Known issues
-------------
-
-* The Units table is from an earlier text (see its note), and the flat build is the reference
-  for area and timing.
