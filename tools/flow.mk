@@ -109,8 +109,10 @@ GATE_MACRO_MODELS = $(wildcard rtl/macros/*.sv)
 GATE_SOURCES = $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)
 GATE_OPTIONS = -nospecify
 GATE_TEST ?= first_load_back_to_back
+GATE_WALL_LIMIT ?= 5400
 
-# One top-level test on the netlist, judged as in make test.
+# One top-level test on the netlist, judged as in make test. The netlist runs some 50 times slower
+# than the RTL, so its wall-clock limit is longer than that of the test runs.
 .PHONY: gatesim
 gatesim: RUN_NAME := gate.$(GATE_TEST)
 gatesim: RUN_DIR := $(GATE_DIR)/sim
@@ -121,6 +123,7 @@ gatesim: RUN_PYTHONPATH = $(DV_PYTHONPATH)
 gatesim: RUN_FILTER := \.test_$(GATE_TEST)$$
 gatesim: RUN_SEED := 1
 gatesim: RUN_OPTIONS := $(GATE_OPTIONS)
+gatesim: SIM_WALL_LIMIT := $(GATE_WALL_LIMIT)
 gatesim: synth
 	$(sim_cocotb_recipe)
 	@$(PYTHON) dv/top/results.py cocotb:$(RUN_NAME):$(RUN_DIR)
