@@ -5,9 +5,11 @@ We measure line and branch coverage of the RTL, and the test plan's cover points
 because the simulator that runs ``make test`` does not report code coverage. ``make coverage``
 builds one Verilator model for each configuration that the top-level tests use (the default build
 and the BINS 2, BINS 6, LANES 4 and LANES 16 builds) with ``dv/top/pmd_cover.sv`` bound into ``pmd_top``. It then
-runs every top-level test of ``dv/top/tests.mk`` on the model of its build, with the same cocotb
-testbench, test filter and seed as ``make test``, and merges the counts of all runs. The unit tests
-are not part of the figure.
+runs every top-level test of ``dv/top/tests.mk``, ``tests_errors.mk``, ``tests_resets.mk``,
+``tests_concurrency.mk`` and ``tests_soak.mk`` on the model of its build, with the same cocotb
+testbench, test filter and seed as ``make test``, and merges the counts of all runs. The unit
+tests, the ``macros.*`` runs and the ``small.images`` run are not part of the figure, because
+their defines and extra files have no form in the coverage build.
 
 Run it as ``make -j8 coverage`` so that the runs share the machine's cores. The report is written
 to ``build/coverage/report``:
@@ -32,7 +34,7 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` over 65 top-level test runs at the default build and the BINS 2,
+Measured by ``make coverage`` over 107 top-level test runs at the default build and the BINS 2,
 BINS 6, LANES 4 and LANES 16 builds.
 
 .. list-table::
@@ -70,7 +72,7 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 68/68
      - 100.0
    * - rtl/pmd_coef_store.sv
-     - 32/32
+     - 36/36
      - 100.0
      - 11/11
      - 100.0
@@ -129,6 +131,11 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 100.0
      - 1/1
      - 100.0
+   * - rtl/pmd_progress_check.sv
+     - 30/30
+     - 100.0
+     - 39/39
+     - 100.0
    * - rtl/pmd_ram_1p.sv
      - 6/6
      - 100.0
@@ -175,10 +182,10 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 27/27
      - 100.0
    * - total
-     - 1895/1896
+     - 1,929/1,930
      - 99.9
-     - 848/851
-     - 99.6
+     - 887/890
+     - 99.7
 
 The run took 7 minutes on 8 cores with all five models rebuilt, on a machine that was shared
 with other jobs.

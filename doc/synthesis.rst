@@ -207,12 +207,14 @@ Target                    What it runs                                  Result  
                           internal reset
 ``make equivalence``      netlist against the RTL, macros compared at   equivalent      3 min
                           their pins, budget 1,800 s                    (exit 0)
-``make gatesim``          top-level test ``first_load_back_to_back``    pass            27 min
+``make gatesim``          top-level test ``first_load_back_to_back``    pass            28 min
                           with the reference model as scoreboard
 ========================= ============================================= =============== =========
 
-All three results are those of the 50,008-cell netlist of the current text. The run times include
-the synthesis, and the equivalence checker itself took under 2 min.
+All three results are those of the 50,035-cell netlist of the current text, run in one make call
+that synthesized once, with other jobs loading the machine. The gate-level run has a wall-clock limit
+of 90 min instead of the 30 min of a test run, because on a loaded machine it came close to 30 min
+and once passed it. The equivalence checker itself took under 2 min.
 
 The equivalence proof holds under these conditions, which the checker names in its verdict:
 
