@@ -57,6 +57,18 @@ class ResetTestbench(Testbench):
         super()._sample(dut)
 
 
+async def calibrated_bench(dut, seed, max_cycles, memory=None):
+    """A reset-aware testbench after its first load, with ARREADY held high in every reset."""
+    tb = ResetTestbench(dut, seed=seed, max_cycles=max_cycles, memory=memory)
+    tb.check_first_rready = True
+    await tb.start()
+    cocotb.start_soon(hold_arready_in_reset(tb))
+    calibration = cal.make(tb.config, seed, groups=2)
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    return tb, calibration, Stream(tb, calibration, seed)
+
+
 # RESET VALUES
 def reset_values(config):
     values = {
@@ -293,16 +305,9 @@ async def test_all_ports_mid_traffic(dut):
     """Reset with the input stalled mid-view, an output beat stalled, bursts in service with read
     data arriving and an APB write in its wait state; then a full reload."""
     seed = 91
-    tb = ResetTestbench(dut, seed=seed, max_cycles=400_000,
-                        memory=lambda dut, size: AxiMemory(dut, size, seed=seed))
-    tb.check_first_rready = True
-    await tb.start()
-    cocotb.start_soon(hold_arready_in_reset(tb))
+    tb, first, stream = await calibrated_bench(
+        dut, seed, 400_000, memory=lambda dut, size: AxiMemory(dut, size, seed=seed))
     failures = []
-    first = cal.make(tb.config, seed, groups=2)
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(first)
-    stream = Stream(tb, first, seed)
 
     # traffic, and a second list with bursts in service
     tb.set_backpressure(0.3, burst=6)
@@ -425,15 +430,8 @@ async def test_stream_after_release(dut):
     """A header presented in the first cycle after the release, with m_axis TREADY held high
     through the reset, after a reset in mid-traffic: held off until a set is committed."""
     seed = 93
-    tb = ResetTestbench(dut, seed=seed, max_cycles=300_000)
-    tb.check_first_rready = True
-    await tb.start()
-    cocotb.start_soon(hold_arready_in_reset(tb))
+    tb, first, stream = await calibrated_bench(dut, seed, 300_000)
     failures = []
-    first = cal.make(tb.config, seed, groups=2)
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(first)
-    stream = Stream(tb, first, seed)
     tb.set_backpressure(0.4, burst=8)
     tb.set_input_gaps(0.1, burst=3)
     for _ in range(4):
@@ -506,15 +504,8 @@ async def test_reset_pulses(dut):
     """Pulses of one cycle, of several and within one cycle, at several phases of the clock,
     each in mid-traffic and followed by a read in the first cycle after the release."""
     seed = 94
-    tb = ResetTestbench(dut, seed=seed, max_cycles=900_000)
-    tb.check_first_rready = True
-    await tb.start()
-    cocotb.start_soon(hold_arready_in_reset(tb))
+    tb, calibration, stream = await calibrated_bench(dut, seed, 900_000)
     failures = []
-    calibration = cal.make(tb.config, seed, groups=2)
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(calibration)
-    stream = Stream(tb, calibration, seed)
     ppv = min(256, tb.config.PIXELS_MAX)
 
     watcher = None
