@@ -46,11 +46,15 @@ MAX_DEGREE    3        2 to 4                                          PMD_MAX_D
 LANES         8        4, 8 or 16                                      PMD_LANES
 PIXELS_MAX    4096     a power of two from 256 to 16,384               PMD_PIXELS_MAX
 GROUPS        64       a power of two from 2 to 256                    PMD_GROUPS
+ROW_MAX       64       a power of two from 4 to PIXELS_MAX             PMD_ROW_MAX
 ============  =======  ==============================================  ==============
 
 MATERIALS is limited to eight by the OUT_SHIFT, STAT_MIN and STAT_MAX
 register windows. PIXELS_MAX must be a multiple of 64 because the bad-pixel
 map is stored 64 pixels a word, and we keep it a power of two.
+
+ROW_MAX is the longest row for which the neighbour modes (charge-sharing
+compensation) can run. It sizes the line buffers of the neighbour unit.
 
 The top level also takes ADDR_W (AXI address width, default 32, up to 64) and
 ID_W (AXI ID width, default 4).
@@ -72,9 +76,12 @@ reorder depth and credits              2 * LANES                          16
 Performance
 ~~~~~~~~~~~
 
-With no output stall, the front end (count-rate correction, logarithm and
-bad-pixel replacement) takes F = max(BINS + 2, 5) cycles a pixel, and two more
-log cycles on the first pixel of a view for the flux norm. The Horner lanes
+With no output stall, the front end (count-rate correction, neighbour window,
+logarithm and bad-pixel replacement) takes F cycles a pixel, and two more log
+cycles on the first pixel of a view for the flux norm. F is max(BINS + 2, 5)
+for a view with charge sharing off, and 3 * BINS for a view with it on,
+because the two charge-sharing products of each bin share the log unit's
+multiplier with the log interpolation. The Horner lanes
 take ROUNDS(d) cycles a pixel. The front end starts a pixel no later than it
 hands the previous one to the lanes, so a view of PPV pixels takes at most
 
@@ -88,9 +95,14 @@ lanes limit the rate with two cycles to spare (ROUNDS(d) >= F + 2), the flux
 norm is hidden and a view takes at most ROUNDS(d) * PPV cycles. When the front
 end limits it (ROUNDS(d) <= F), a view takes at most F * PPV + 2 cycles.
 
-At the default build and degree 3 (ROUNDS 14, F + 2 = 8) this is 14 cycles
-a pixel at 425 MHz over a view of 4,096 pixels. The ``throughput`` run checks
-this bound at the input and at the output.
+At the default build and degree 3 (ROUNDS 14, F + 2 = 8 with charge sharing
+off and 14 with it on) this is 14 cycles a pixel at 425 MHz over a view of
+4,096 pixels in either mode. The ``throughput`` run checks this bound at the
+input and at the output, and the ``throughput.charge_sharing`` run repeats it
+with the mode on. A view with charge sharing on holds about one row in the
+neighbour unit, which adds about ROW_PIXELS * F cycles of latency but no
+cycles a pixel, because the next view's first row enters while the last row
+of the view before is flushed.
 
 Ports of pmd_top
 ----------------
@@ -424,17 +436,58 @@ flag bit    pixel flag      summary bit  view summary
 3           UNREPLACEABLE   3            FLUX_FAULT
 4           RANGE           4            NEW_CALIBRATION
 5           PADDED          5            PIXEL_FLAGS
-6           CLIPPED         6, 7         zero
-7           zero
+6           CLIPPED         6            ROW_WIDE
+7           zero            7            zero
 ==========  ==============  ===========  =============================
 
 NEW_CALIBRATION marks the first view whose header sampled a newly committed
-set. PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
+set. ROW_WIDE marks a view whose epoch has charge sharing on but whose
+ROW_PIXELS is above ROW_MAX, so that the view ran with charge sharing off
+(see Run-time modes). PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
 mask 0x5F (every flag but PADDED).
 
 A pad pixel beat has every material 0 and flags exactly 0x20. No stage sets
 another flag on a pad, and a pad is never replaced, never a replacement
 candidate and never clipped.
+
+Run-time modes
+--------------
+
+The modes of the later work are enabled by the MODES staging parameter, so a
+mode changes only at a commit, between views. Every mode is off after reset,
+and with every mode off the block computes and emits exactly what it does
+without them. The mode built so far is charge-sharing compensation
+(MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit.
+
+Charge sharing is in effect for a view when CHARGE_SHARING is set in the
+view's epoch and the ROW_PIXELS value sampled at its header is at most
+ROW_MAX. When CHARGE_SHARING is set and ROW_PIXELS is above ROW_MAX, the view
+runs with charge sharing off, its trailer carries ROW_WIDE, and
+IRQ_STATUS.ROW_WIDE is set at the edge after its header is accepted.
+
+The neighbour unit sits between the count-rate correction and the log unit.
+Its behaviour is seen at the ports as follows:
+
+* Pixels leave it in the order they arrived, whatever the modes of their
+  views, so the output order stays the input order.
+* With charge sharing in effect, pixel p at (r, c) is held until the last of
+  its existing neighbours has reached the unit. That is pixel
+  min(p + ROW_PIXELS + 1, PPV - 1) inside a row and
+  min(p + ROW_PIXELS, PPV - 1) in the last column. When the last pixel of a
+  view (a pad included) reaches the unit, every pixel that it still holds
+  for the view is released without waiting for the next view.
+* The first row of the next view is accepted while the last rows of a view
+  are released. The input waits only where a new pixel would overwrite a
+  line-buffer entry that a held pixel still needs.
+* A pixel of a view with charge sharing off passes with a short fixed delay
+  when the unit holds no pixel. Otherwise it waits behind the held pixels of
+  the view before, so a mode change between views never lets a view
+  overtake the one before it.
+* Held pixels are in flight, so a list waits for them as for any other pixel,
+  and a reset discards them with every other pixel in flight.
+
+The line buffers are never cleared. A buffer entry is read only after a pixel
+of the same view has written it.
 
 Arithmetic
 ----------
@@ -461,6 +514,41 @@ Every product is signed 24 bits by an unsigned 16-bit value zero-extended to
 17 bits. A bin is starved when its raw count is below STARVE_MIN or its
 corrected count is 0. A bin is saturated when its raw count is at or above
 SAT_LEVEL. The pixel flags STARVED and SATURATED are the OR over its bins.
+
+Charge-sharing compensation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Charge sharing moves counts from a pixel into its neighbours. The
+compensation adds back a fraction of the difference between a pixel and its
+3x3 neighbourhood. It applies to the views for which charge sharing is in
+effect (see Run-time modes). For the other views t_b = m_b, so the block
+computes exactly what it computes without the mode.
+
+A view is a frame of ROW_PIXELS columns. Pixel p of a view sits at row
+r = p div ROW_PIXELS and column c = p mod ROW_PIXELS. For a neighbour offset
+(dr, dc) with dr, dc in {-1, 0, 1}, the neighbour position q = p +
+dr * ROW_PIXELS + dc exists when 0 <= c + dc < ROW_PIXELS, r + dr >= 0 and
+q < PPV. Pads count as pixels of the view, so every position below PPV
+exists. For each bin b, with m_b the corrected count of the count-rate
+correction (20 bits):
+
+* n_q,b = m_q,b for an existing neighbour q that is neither bad (BAD table of
+  the view's epoch) nor a pad, and n_q,b = m_p,b otherwise.
+* E_b = the sum of n over the four edge neighbours (0, -1), (0, 1), (-1, 0)
+  and (1, 0), and C_b = the sum over the four corners.
+* De_b = E_b - 4 * m_p,b and Dc_b = C_b - 4 * m_p,b, signed, each within
+  (-2^22, 2^22).
+* If p is bad or a pad, t_b = m_p,b. Otherwise
+  t_b = usat22(m_p,b + rnd(KE_b * De_b + KC_b * Dc_b, 15)).
+
+KE_b and KC_b are the EDGE_GAIN and CORNER_GAIN of bin b in the view's epoch,
+signed 16 bits in Q1.15 (value / 2^15, from -1 to 1 - 2^-15). The products
+are exact and the sum of the two is rounded once.
+
+A bin is starved when the count-rate correction starved it or when t_b = 0,
+and a pad has no starved flag as before. t_b replaces the corrected count as
+the log input in Normalization and clamps. Flat regions, frame edges and
+bad or padded neighbours give De_b = Dc_b = 0 and so t_b = m_b.
 
 Logarithm
 ~~~~~~~~~
@@ -495,11 +583,13 @@ Each view has a flux norm N = L(max(flux, 1)) - L(FLUX_REF), signed Q5.20. It
 is computed on the view's first pixel before its first bin and takes two log
 cycles. For each bin b:
 
-* v = (air_b << 8) - L(corrected_b) + N, signed with 20 fraction bits, where
-  air_b is the pixel's air reference in unsigned Q4.12 (ln I0).
+* v = (air_b << 8) - L(t_b) + N, signed with 20 fraction bits, where
+  air_b is the pixel's air reference in unsigned Q4.12 (ln I0) and t_b is the
+  log input of Charge-sharing compensation (the corrected count when charge
+  sharing is not in effect).
 * x_b = usat16(rnd(v, 8)), the line integral in unsigned Q4.12.
-* A starved bin is forced to x_b = 0xFFFF. A bin with corrected count 0 is
-  always starved, so L(0) is never used.
+* A starved bin is forced to x_b = 0xFFFF. A bin with t_b = 0 is always
+  starved, so L(0) is never used.
 * A saturated bin keeps its computed value and only carries the flag.
 
 The flux norm is added. The measured count scales with the tube flux
@@ -646,7 +736,8 @@ fields are fixed:
 PSLVERR is returned in the completing cycle, and the access then has no
 effect, for an unmapped offset (read or write), for a write to a read-only
 register, and for a write whose merged field value is out of range. Offsets
-0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped for m >= MATERIALS.
+0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped for m >= MATERIALS, and
+offsets 0x0A0 + 4b and 0x0C0 + 4b for b >= BINS.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -675,6 +766,11 @@ Control and status
      - RO
      - build
      - PIXELS_MAX [15:0], GROUPS [31:16]
+   * - 0x00C
+     - BUILD2
+     - RO
+     - build
+     - ROW_MAX [15:0]
    * - 0x010
      - CTRL
      - RW
@@ -692,7 +788,7 @@ Control and status
      - W1C
      - 0
      - LOAD_DONE [0], LOAD_ERROR [1], COMMIT_DONE [2], TRUNCATED [3],
-       OVERLONG [4], ORPHAN [5], SEQ_GAP [6], FLUX_FAULT [7]
+       OVERLONG [4], ORPHAN [5], SEQ_GAP [6], FLUX_FAULT [7], ROW_WIDE [8]
    * - 0x01C
      - IRQ_ENABLE
      - RW
@@ -759,6 +855,11 @@ effect at its commit.
      - RW
      - 0xFFFF
      - [15:0]
+   * - 0x058
+     - MODES
+     - RW
+     - 0
+     - CHARGE_SHARING [0]
    * - 0x060 + 4m
      - OUT_SHIFT[m]
      - RW
@@ -769,6 +870,21 @@ effect at its commit.
      - RO
      - 0
      - [2:0], degree of the active epoch (0 before the first commit)
+   * - 0x084
+     - ACTIVE_MODES
+     - RO
+     - 0
+     - MODES of the active epoch, same bits (0 before the first commit)
+   * - 0x0A0 + 4b
+     - EDGE_GAIN[b]
+     - RW
+     - 0
+     - [15:0], KE of bin b, signed Q1.15, one word per bin b < BINS
+   * - 0x0C0 + 4b
+     - CORNER_GAIN[b]
+     - RW
+     - 0
+     - [15:0], KC of bin b, signed Q1.15, one word per bin b < BINS
 
 Calibration loader
 ~~~~~~~~~~~~~~~~~~
@@ -906,6 +1022,8 @@ OVERLONG       a view closed with cut beats
 ORPHAN         an orphan beat was dropped (one event per beat)
 SEQ_GAP        a header with a view-number gap was accepted
 FLUX_FAULT     a view's flux was 0 or its two-beat header was ended
+ROW_WIDE       a header was accepted whose epoch has charge sharing
+               on and whose ROW_PIXELS is above ROW_MAX
 =============  ==================================================
 
 Calibration
@@ -1074,7 +1192,8 @@ For each of the two epochs the block keeps a record with:
 * the copy select of each of RATE, AIR, BAD and MAP,
 * the mask of groups that its map references,
 * the committed parameters (DEGREE, FLUX_REF, STARVE_MIN, SAT_LEVEL,
-  RATE_SHIFT, X_MAX and OUT_SHIFT of every material).
+  RATE_SHIFT, X_MAX, MODES, OUT_SHIFT of every material and EDGE_GAIN and
+  CORNER_GAIN of every bin).
 
 A view samples the active epoch when its header is accepted, and every pixel
 of the view, pads included, carries that epoch and reads every table with its
@@ -1193,6 +1312,17 @@ Concurrent requests
    * - A COEF descriptor names a group that the active map references.
      - LIVE error, the list aborts before the group is written and nothing is
        committed. Use a quiesced list to reload such groups.
+   * - A commit that changes MODES.CHARGE_SHARING between back-to-back
+       views, while the last row of the earlier view is still held in the
+       neighbour unit.
+     - Each view runs in the mode of its own epoch. The later view's pixels
+       leave after every pixel of the earlier view, and the trailers follow
+       their views. The same holds when the later view runs with charge
+       sharing off because of ROW_WIDE.
+   * - A commit in the cycle the last pixel of a view with charge sharing on
+       is accepted.
+     - As for any view, the commit applies from the next view, and the held
+       pixels of the view keep its epoch's tables, gains and mode.
    * - Output backpressure during a commit.
      - The commit is unaffected. Backpressure only delays the drain of the
        old epoch, and so the capture of the next list.

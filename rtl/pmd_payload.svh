@@ -16,6 +16,7 @@ localparam int unsigned LANE_W = pmd_pkg::clog2_min1(LANES);
 localparam int unsigned BANK_ADDR_W = pmd_pkg::bank_addr_width(CFG);
 localparam int unsigned TABLE_ADDR_W = pmd_pkg::table_addr_width(CFG);
 localparam int unsigned TABLE_DATA_W = pmd_pkg::table_data_width(CFG);
+localparam int unsigned COLUMN_W = pmd_pkg::column_width(CFG);
 
 // PAYLOADS
 typedef struct packed {
@@ -25,6 +26,8 @@ typedef struct packed {
   logic                       view_first;
   logic                       view_last;
   logic                       epoch;
+  logic                       wide;  // ROW_PIXELS of the view above ROW_MAX
+  logic                       bad;  // set by the neighbour unit
   logic [pmd_pkg::FLAG_W-1:0] flags;
 } tag_t;
 
@@ -40,6 +43,18 @@ typedef struct packed {
   logic [BINS-1:0]                      starved;
   logic [BINS-1:0][pmd_pkg::CORR_W-1:0] count;
 } corr_pixel_t;
+
+// The widths hold the sums over a 2x2 block, and members is 1 for a single pixel.
+typedef struct packed {
+  tag_t                                   tag;
+  logic [pmd_pkg::FLUX_W-1:0]             flux;
+  logic                                   correct;  // apply the charge-sharing products
+  logic [pmd_pkg::MEMBER_W-1:0]           members;
+  logic [BINS-1:0]                        starved;
+  logic [BINS-1:0][pmd_pkg::SUM_W-1:0]    count;
+  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]   edge_diff;
+  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]   corner_diff;
+} window_pixel_t;
 
 typedef struct packed {
   tag_t                              tag;
@@ -77,3 +92,9 @@ typedef struct packed {
 } coef_request_t;
 
 typedef logic [pmd_pkg::COEF_W-1:0] coef_response_t;
+
+// per-bin charge-sharing gains of one epoch
+typedef struct packed {
+  logic [BINS-1:0][pmd_pkg::GAIN_W-1:0] edge_gain;
+  logic [BINS-1:0][pmd_pkg::GAIN_W-1:0] corner_gain;
+} gain_set_t;

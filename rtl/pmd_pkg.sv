@@ -9,6 +9,7 @@ package pmd_pkg;
     int unsigned LANES;
     int unsigned PIXELS_MAX;
     int unsigned GROUPS;
+    int unsigned ROW_MAX;
   } pmd_cfg_t;
 
 `ifndef PMD_BINS
@@ -29,6 +30,9 @@ package pmd_pkg;
 `ifndef PMD_GROUPS
   `define PMD_GROUPS 64
 `endif
+`ifndef PMD_ROW_MAX
+  `define PMD_ROW_MAX 64
+`endif
 
   localparam pmd_cfg_t PMD_CFG_DEFAULT = '{
       BINS: `PMD_BINS,
@@ -36,7 +40,8 @@ package pmd_pkg;
       MAX_DEGREE: `PMD_MAX_DEGREE,
       LANES: `PMD_LANES,
       PIXELS_MAX: `PMD_PIXELS_MAX,
-      GROUPS: `PMD_GROUPS
+      GROUPS: `PMD_GROUPS,
+      ROW_MAX: `PMD_ROW_MAX
   };
 
   // FIXED WIDTHS
@@ -63,6 +68,12 @@ package pmd_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned COEF_LATENCY = 3;  // lane request to coefficient at the lane
   localparam int unsigned MAP_LATENCY = 2;  // group-map request to group
+  localparam int unsigned SUM_W = 22;  // count, or the sum of a block's counts
+  localparam int unsigned DIFF_W = 25;  // signed neighbour difference, or a block's sum of them
+  localparam int unsigned MEMBER_W = 3;  // good members of a block, 0 to 4
+  localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
+  localparam int unsigned GAIN_SHIFT = 15;
+  localparam int unsigned MODE_W = 1;
 
   // DERIVED SIZES
   // Each function takes the whole configuration and reads only the fields it needs.
@@ -138,6 +149,10 @@ package pmd_pkg;
     return (cfg.MATERIALS * OUT_W + FLAG_W > 56) ? cfg.MATERIALS * OUT_W + FLAG_W : 56;
   endfunction
 
+  function automatic int unsigned column_width(pmd_cfg_t cfg);
+    return clog2_min1(cfg.ROW_MAX);
+  endfunction
+
   function automatic int unsigned air_beats(pmd_cfg_t cfg);
     return (cfg.BINS + 3) / 4;
   endfunction
@@ -188,6 +203,7 @@ package pmd_pkg;
   localparam int unsigned SUM_FLUX_FAULT = 3;
   localparam int unsigned SUM_NEW_CALIBRATION = 4;
   localparam int unsigned SUM_PIXEL_FLAGS = 5;
+  localparam int unsigned SUM_ROW_WIDE = 6;
 
   // TABLES
   typedef enum logic [2:0] {
@@ -205,8 +221,12 @@ package pmd_pkg;
     logic rate;
   } pmd_select_t;
 
+  // RUN-TIME MODES
+  localparam int unsigned MODE_CHARGE_SHARING = 0;
+
   // committed parameters of one calibration epoch
   typedef struct packed {
+    logic [MODE_W-1:0]       modes;
     logic [DEGREE_W-1:0]     degree;
     logic [FLUX_W-1:0]       flux_ref;
     logic [COUNT_W-1:0]      starve_min;
@@ -240,12 +260,14 @@ package pmd_pkg;
   localparam int unsigned IRQ_ORPHAN = 5;
   localparam int unsigned IRQ_SEQ_GAP = 6;
   localparam int unsigned IRQ_FLUX_FAULT = 7;
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_ROW_WIDE = 8;
+  localparam int unsigned IRQ_W = 9;
 
   // REGISTER OFFSETS
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD0 = 12'h004;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD2 = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h018;
@@ -259,8 +281,12 @@ package pmd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SAT_LEVEL = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_RATE_SHIFT = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_X_MAX = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_MODES = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_SHIFT = 12'h060;  // one word a material
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVE_DEGREE = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVE_MODES = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_EDGE_GAIN = 12'h0A0;  // one word a bin
+  localparam logic [APB_ADDR_W-1:0] REG_CORNER_GAIN = 12'h0C0;  // one word a bin
   localparam logic [APB_ADDR_W-1:0] REG_DESC_BASE_LO = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_BASE_HI = 12'h104;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_COUNT = 12'h108;
