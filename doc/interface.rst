@@ -471,11 +471,10 @@ Its behaviour is seen at the ports as follows:
 * Pixels leave it in the order they arrived, whatever the modes of their
   views, so the output order stays the input order.
 * With charge sharing in effect, pixel p at (r, c) is held until the last of
-  its existing neighbours has reached the unit. That is pixel
-  min(p + ROW_PIXELS + 1, PPV - 1) inside a row and
-  min(p + ROW_PIXELS, PPV - 1) in the last column. When the last pixel of a
-  view (a pad included) reaches the unit, every pixel that it still holds
-  for the view is released without waiting for the next view.
+  its existing neighbours has reached the unit, and it is released no later
+  than the arrival of pixel min(p + ROW_PIXELS + 1, PPV - 1). When the last
+  pixel of a view (a pad included) reaches the unit, every pixel that it
+  still holds for the view is released without waiting for the next view.
 * The first row of the next view is accepted while the last rows of a view
   are released. The input waits only where a new pixel would overwrite a
   line-buffer entry that a held pixel still needs.
@@ -545,8 +544,9 @@ KE_b and KC_b are the EDGE_GAIN and CORNER_GAIN of bin b in the view's epoch,
 signed 16 bits in Q1.15 (value / 2^15, from -1 to 1 - 2^-15). The products
 are exact and the sum of the two is rounded once.
 
-A bin is starved when the count-rate correction starved it or when t_b = 0,
-and a pad has no starved flag as before. t_b replaces the corrected count as
+A bin is starved when the count-rate correction starved it (raw count below
+STARVE_MIN or m_b = 0) or when t_b = 0, and a pad has no starved flag as
+before. t_b replaces the corrected count as
 the log input in Normalization and clamps. Flat regions, frame edges and
 bad or padded neighbours give De_b = Dc_b = 0 and so t_b = m_b.
 

@@ -234,3 +234,175 @@ def test_pack():
     cfg = Config()
     assert arith.pack_pixel(cfg, [1, -1, 2], 0x20) == 0x20_0002_FFFF_0001
     assert arith.pack_trailer(0x12345678, 256, 0x11) == 0x11_0100_12345678
+
+
+# CHARGE-SHARING COMPENSATION
+def shared_frame(counts, row, edge_gains, corner_gains, unusable=()):
+    """t of every pixel of a view whose pixels are counts (one list of bins each)."""
+    ppv = len(counts)
+    usable = [p not in unusable for p in range(ppv)]
+    return [arith.charge_sharing(p, row, ppv, counts, usable.__getitem__, edge_gains,
+                                 corner_gains) for p in range(ppv)]
+
+
+def test_sharing_flat_field():
+    counts = [[700, 3, 0, (1 << 20) - 1]] * 23  # partial last row
+    for row in (1, 4, 5, 23, 64):
+        shared = shared_frame(counts, row, [0x7FFF, -0x8000, 0x1234, -1], [-0x8000, 0x7FFF, 5, 77])
+        assert shared == counts
+
+
+def test_sharing_hot_pixel():
+    # 3 x 3 view, 100 everywhere and 1000 in the centre, two bins
+    counts = [[100, 100]] * 4 + [[1000, 1000]] + [[100, 100]] * 4
+    edge_gains, corner_gains = [0x1000, -0x400], [0x0800, -0x200]  # 1/8, -1/32 and 1/16, -1/64
+    shared = shared_frame(counts, 3, edge_gains, corner_gains)
+
+    # centre: De = Dc = 400 - 4000 = -3600
+    # bin 0: rnd(4096 * -3600 + 2048 * -3600, 15) = -675
+    # bin 1: rnd(-1024 * -3600 + -512 * -3600, 15) = 168.75 -> 169
+    assert shared[4] == [325, 1169]
+
+    # edge pixel: the missing row reads as the centre, De = 1300 - 400 = 900 and Dc = 0
+    # bin 0: rnd(4096 * 900, 15) = 112.5 -> 113, bin 1: rnd(-1024 * 900, 15) = -28.125 -> -28
+    for p in (1, 3, 5, 7):
+        assert shared[p] == [213, 72]
+
+    # corner pixel: De = 0 and Dc = 900
+    # bin 0: rnd(2048 * 900, 15) = 56.25 -> 56, bin 1: rnd(-512 * 900, 15) = -14.0625 -> -14
+    for p in (0, 2, 6, 8):
+        assert shared[p] == [156, 86]
+
+
+def test_sharing_rounds_half_up_on_negative_sums():
+    # rnd(-4096 * 900, 15) = -112.5 rounds to -112
+    assert arith.share_correct(1000, 0, 900, 0, -0x1000) == 888
+    assert arith.share_correct(1000, 900, 0, 0x1000, 0) == 1113  # 112.5 -> 113
+    # the two products are summed before the one rounding: 0.5 + 0.5 gives 1, not 2
+    assert arith.share_correct(0, 1, 1, 0x4000, 0x4000) == 1
+
+
+def test_sharing_bad_and_padded_neighbours():
+    counts = [[100]] * 4 + [[1000]] + [[100]] * 4
+    counts[1] = [5000]  # bad: its place reads as the centre
+    shared = shared_frame(counts, 3, [0x1000], [0x0800], unusable={1})
+    # De = 100 + 100 + 1000 + 100 - 4000 = -2700, Dc = -3600
+    # rnd(4096 * -2700 + 2048 * -3600, 15) = -562.5 -> -562
+    assert shared[4] == [438]
+    assert shared[1] == [5000]  # a bad pixel keeps its corrected counts
+
+    # pixels 7 and 8 are pads of a short view (zero counts)
+    counts = [[100]] * 4 + [[1000]] + [[100]] * 2 + [[0]] * 2
+    shared = shared_frame(counts, 3, [0x1000], [0x0800], unusable={7, 8})
+    # De = Dc = 1300 - 4000 = -2700: rnd(6144 * -2700, 15) = -506.25 -> -506
+    assert shared[4] == [494]
+    assert shared[7] == shared[8] == [0]
+    # pixel 6 sees the pad 7 as itself: De = 100 (pixel 3) + 3 * 100 - 400 = 0, Dc = 900
+    assert shared[6] == [156]
+
+
+def test_sharing_partial_last_row():
+    # row 0 holds 0 to 3, row 1 holds 4 and 5, and pixel 5 has 500
+    counts = [[100]] * 5 + [[500]]
+    shared = shared_frame(counts, 4, [0x2000], [0x2000])  # 1/4 each
+    assert shared[1] == [200]  # below is 5 (De 400), below right is past PPV
+    assert shared[2] == [200]  # below is past PPV, below left is 5 (Dc 400)
+    assert shared[3] == [100]  # 5 is not in its window
+    assert shared[4] == [200]  # right is 5 (De 400)
+    # pixel 5: De = Dc = 1200 - 2000 = -800, rnd(8192 * -1600, 15) = -400
+    assert shared[5] == [100]
+
+
+def test_sharing_one_row_one_column_one_pixel():
+    counts = [[100], [200], [400], [200], [100]]
+    shared = shared_frame(counts, 8, [0x2000], [0x2000])  # one row of five
+    # pixel 2: De = 200 + 200 + 400 + 400 - 1600 = -400, corners all read the centre
+    # pixel 1: De = 100 + 400 + 200 + 200 - 800 = 100, pixel 0: De = 200 + 3 * 100 - 400 = 100
+    assert shared == [[125], [225], [300], [225], [125]]
+
+    counts = [[100], [400], [100]]
+    shared = shared_frame(counts, 1, [0x2000], [0x2000])  # one column
+    # pixel 1: De = 100 + 100 + 400 + 400 - 1600 = -600, rnd(8192 * -600, 15) = -150
+    assert shared == [[175], [250], [175]]
+
+    assert shared_frame([[12345]], 64, [0x7FFF], [-0x8000]) == [[12345]]
+
+
+def test_sharing_clamps():
+    top = (1 << 20) - 1
+    # centre at the 20-bit top, neighbours 0, both gains -1: t = 9 * m clamps at 2^22 - 1
+    assert arith.share_correct(top, -4 * top, -4 * top, -0x8000, -0x8000) == (1 << 22) - 1
+    counts = [[0]] * 4 + [[top]] + [[0]] * 4
+    assert shared_frame(counts, 3, [-0x8000], [-0x8000])[4] == [(1 << 22) - 1]
+    # just below the top: m = 466033 gives 9 m - 2 = 4194295 (De and Dc products 4m - 1 each)
+    assert arith.share_correct(466033, -4 * 466033, -4 * 466033, -0x8000, -0x8000) == \
+        466033 + rnd(0x8000 * 8 * 466033, 15)
+    # the low end clamps at 0
+    assert shared_frame(counts, 3, [0x7FFF], [0x7FFF])[4] == [0]
+    assert arith.share_correct(5, -20, 0, 0x7FFF, 0) == 0
+
+
+def test_last_neighbour_against_the_release_rule():
+    # Pixels leave in order, so pixel p leaves at the latest last neighbour up to p.  That
+    # matches the rule min(p + ROW_PIXELS (+ 1 inside a row), PPV - 1) on views of two rows
+    # or more, and is earlier on a one-row view, where the right neighbour is the last.
+    for row in range(1, 10):
+        for ppv in range(1, 50):
+            latest = 0
+            for p in range(ppv):
+                latest = max(latest, arith.last_neighbour(p, row, ppv))
+                rule = min(p + row + (1 if p % row < row - 1 else 0), ppv - 1)
+                if ppv > row:
+                    assert latest == rule, (row, ppv, p)
+                else:
+                    assert latest == min(p + 1, ppv - 1), (row, ppv, p)
+
+
+def window_float(counts, row, usable, edge_gains, corner_gains):
+    """t of a whole view in float64 with NumPy, from the formula of the specification."""
+    import numpy as np
+
+    m = np.asarray(counts, dtype=np.float64)
+    ppv = len(m)
+    index = np.arange(ppv)
+    r, c = index // row, index % row
+    usable = np.asarray(usable)
+    sums = {}
+    for name, offsets in (("edge", arith.NEIGHBOUR_EDGES), ("corner", arith.NEIGHBOUR_CORNERS)):
+        total = np.zeros_like(m)
+        for dr, dc in offsets:
+            q = index + dr * row + dc
+            exists = (c + dc >= 0) & (c + dc < row) & (r + dr >= 0) & (q < ppv)
+            q = np.where(exists, q, index)
+            take = exists & usable[q]
+            total += np.where(take[:, None], m[q], m)
+        sums[name] = total - 4 * m
+    value = (m + np.asarray(edge_gains) / 32768.0 * sums["edge"]
+             + np.asarray(corner_gains) / 32768.0 * sums["corner"])
+    shared = np.clip(np.floor(value + 0.5), 0, (1 << 22) - 1)
+    return np.where(usable[:, None], shared, m).astype(np.int64).tolist()
+
+
+def test_sharing_against_float_on_random_windows():
+    import numpy as np
+
+    rng = np.random.default_rng(11)
+    for trial in range(300):
+        bins = int(rng.integers(2, 7))
+        row = int(rng.integers(1, 12))
+        ppv = int(rng.integers(1, 6 * row + 2))
+        scale = int(rng.choice([1 << 4, 1 << 12, 1 << 20]))
+        counts = rng.integers(0, scale, size=(ppv, bins))
+        if trial % 5 == 0:
+            counts[:] = (1 << 20) - 1
+            counts[rng.random(ppv) < 0.5] = 0
+        counts = counts.tolist()
+        usable = (rng.random(ppv) > 0.15).tolist()
+        edge_gains = rng.integers(-0x8000, 0x8000, size=bins).tolist()
+        corner_gains = rng.integers(-0x8000, 0x8000, size=bins).tolist()
+        if trial % 7 == 0:
+            edge_gains = corner_gains = [-0x8000] * bins
+        expected = window_float(counts, row, usable, edge_gains, corner_gains)
+        got = [arith.charge_sharing(p, row, ppv, counts, usable.__getitem__, edge_gains,
+                                    corner_gains) for p in range(ppv)]
+        assert got == expected, (trial, row, ppv)

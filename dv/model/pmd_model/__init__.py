@@ -61,6 +61,11 @@ the instant it is captured, so LOAD_DONE, LOAD_ERROR and LOAD_STATUS.ERROR are
 predicted for the state after the list has ended: read them only after the block's
 list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).
 
+A view with charge sharing in effect (MODES.CHARGE_SHARING in its epoch and ROW_PIXELS at
+most ROW_MAX) predicts pixel p only once the last pixel of its 3x3 window has been reported
+to ``stream_beat``, so its expected beats trail the input by about a row.  The last pixel
+or pad of the view releases the rest.  Set ``Config.ROW_MAX`` to the build's PMD_ROW_MAX.
+
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
 :mod:`pmd_model.loader`.  ``python -m pmd_model.logcheck`` checks the log on every
 count from 1 to 2^20 - 1 against float64.

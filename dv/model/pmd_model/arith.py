@@ -20,6 +20,11 @@ SUM_SEQ_GAP = 2
 SUM_FLUX_FAULT = 3
 SUM_NEW_CALIBRATION = 4
 SUM_PIXEL_FLAGS = 5
+SUM_ROW_WIDE = 6
+
+MODE_CHARGE_SHARING = 0
+GAIN_SHIFT = 15
+SHARED_WIDTH = 22  # t_b, the log input with charge sharing
 
 
 # ROUNDING AND CLAMPS
@@ -79,6 +84,66 @@ def rate_correct(counts, segment_table, rate_shift, starve_min, sat_level):
     return corrected, starved, saturated
 
 
+# CHARGE-SHARING COMPENSATION
+NEIGHBOUR_EDGES = ((0, -1), (0, 1), (-1, 0), (1, 0))
+NEIGHBOUR_CORNERS = ((-1, -1), (-1, 1), (1, -1), (1, 1))
+
+
+def neighbour_index(p, row_pixels, ppv, dr, dc):
+    """Index of the neighbour at offset (dr, dc) of pixel p, or None outside the view."""
+    row, column = divmod(p, row_pixels)
+    q = p + dr * row_pixels + dc
+    if 0 <= column + dc < row_pixels and row + dr >= 0 and q < ppv:
+        return q
+    return None
+
+
+def last_neighbour(p, row_pixels, ppv):
+    """Highest index of the 3x3 window of p that exists, p itself included."""
+    window = (neighbour_index(p, row_pixels, ppv, dr, dc) for dr in (-1, 0, 1) for dc in (-1, 0, 1))
+    return max(q for q in window if q is not None)
+
+
+def window_differences(p, row_pixels, ppv, counts, usable):
+    """(De, Dc) of pixel p, per bin.
+
+    counts[q] holds the corrected counts m of pixel q, and usable(q) is False for a bad
+    or padded pixel, whose place in the window takes the centre value instead.
+    """
+    centre = counts[p]
+
+    def total(offsets):
+        sums = [0] * len(centre)
+        for dr, dc in offsets:
+            q = neighbour_index(p, row_pixels, ppv, dr, dc)
+            values = counts[q] if q is not None and usable(q) else centre
+            sums = [s + v for s, v in zip(sums, values)]
+        return sums
+
+    edge_diff = [e - 4 * m for e, m in zip(total(NEIGHBOUR_EDGES), centre)]
+    corner_diff = [c - 4 * m for c, m in zip(total(NEIGHBOUR_CORNERS), centre)]
+    return edge_diff, corner_diff
+
+
+def share_correct(count, edge_diff, corner_diff, edge_gain, corner_gain):
+    """t = usat22(m + rnd(KE * De + KC * Dc, 15)) for one bin, gains signed Q1.15."""
+    assert -(1 << 15) <= edge_gain < (1 << 15) and -(1 << 15) <= corner_gain < (1 << 15)
+    assert abs(edge_diff) < (1 << 22) and abs(corner_diff) < (1 << 22)
+    correction = rnd(edge_gain * edge_diff + corner_gain * corner_diff, GAIN_SHIFT)
+    return usat(count + correction, SHARED_WIDTH)
+
+
+def charge_sharing(p, row_pixels, ppv, counts, usable, edge_gains, corner_gains):
+    """Log inputs t of pixel p, per bin; a bad or padded pixel keeps its corrected counts."""
+    assert len(edge_gains) == len(corner_gains) == len(counts[p])
+    if not usable(p):
+        return list(counts[p])
+    edge_diff, corner_diff = window_differences(p, row_pixels, ppv, counts, usable)
+    return [share_correct(m, de, dc, ke, kc)
+            for m, de, dc, ke, kc in zip(counts[p], edge_diff, corner_diff, edge_gains,
+                                         corner_gains)]
+
+
 # LOGARITHM
 def _round_half_up(value):
     return int(value.quantize(Decimal(1), rounding=ROUND_HALF_UP))
@@ -135,11 +200,14 @@ def flux_norm(flux, flux_ref):
     return log_l(max(flux, 1)) - log_l(flux_ref)
 
 
-def line_integral(air, corrected, norm, starved):
-    """x_b = usat16(rnd((air << 8) - L(corrected) + N, 8)); a starved bin is 0xFFFF."""
+def line_integral(air, count, norm, starved):
+    """x_b = usat16(rnd((air << 8) - L(count) + N, 8)); a starved bin is 0xFFFF.
+
+    count is the log input: the corrected count, or t_b with charge sharing in effect.
+    """
     if starved:
         return 0xFFFF
-    return usat(rnd((air << 8) - log_l(corrected) + norm, 8), 16)
+    return usat(rnd((air << 8) - log_l(count) + norm, 8), 16)
 
 
 # BAD-PIXEL REPLACEMENT

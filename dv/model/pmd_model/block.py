@@ -6,8 +6,9 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, PAD_FLAGS, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION, SUM_OVERLONG,
-                    SUM_PIXEL_FLAGS, SUM_SEQ_GAP, SUM_TRUNCATED)
+                    FLAG_STARVED, MODE_CHARGE_SHARING, PAD_FLAGS, SUM_FLUX_FAULT,
+                    SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
+                    SUM_TRUNCATED)
 from .config import Config
 from .loader import (ERR_LOST, EpochRecord, ListResult, Params, Tables, next_record,
                      run_list)
@@ -21,11 +22,14 @@ IRQ_OVERLONG = 4
 IRQ_ORPHAN = 5
 IRQ_SEQ_GAP = 6
 IRQ_FLUX_FAULT = 7
+IRQ_ROW_WIDE = 8
+IRQ_BITS = 0x1FF
 
 # REGISTER OFFSETS
 REG_ID = 0x000
 REG_BUILD0 = 0x004
 REG_BUILD1 = 0x008
+REG_BUILD2 = 0x00C
 REG_CTRL = 0x010
 REG_STATUS = 0x014
 REG_IRQ_STATUS = 0x018
@@ -39,8 +43,12 @@ REG_STARVE_MIN = 0x048
 REG_SAT_LEVEL = 0x04C
 REG_RATE_SHIFT = 0x050
 REG_X_MAX = 0x054
+REG_MODES = 0x058
 REG_OUT_SHIFT = 0x060
 REG_ACTIVE_DEGREE = 0x080
+REG_ACTIVE_MODES = 0x084
+REG_EDGE_GAIN = 0x0A0
+REG_CORNER_GAIN = 0x0C0
 REG_DESC_BASE_LO = 0x100
 REG_DESC_BASE_HI = 0x104
 REG_DESC_COUNT = 0x108
@@ -108,6 +116,11 @@ class _View:
     waiting: _Pixel = None
     open: bool = True
     flux_pending: bool = False
+    sharing: bool = False  # charge sharing in effect
+    rate: list = None  # per index: (corrected, starved, saturated), None for a pad
+    counts: list = None  # per index: corrected counts, zero for a pad
+    usable: list = None  # per index: neither bad nor a pad
+    held: deque = None  # indices accepted and not yet released by the neighbour window
 
     @property
     def active(self):
@@ -142,11 +155,14 @@ class Model:
             REG_CTRL: 0, REG_IRQ_ENABLE: 0, REG_PIXELS_PER_VIEW: cfg.PIXELS_MAX,
             REG_ROW_PIXELS: min(64, cfg.PIXELS_MAX), REG_VIEW_CLOSE_TIMEOUT: 0x010000,
             REG_DEGREE: 1, REG_FLUX_REF: 1, REG_STARVE_MIN: 1, REG_SAT_LEVEL: 0xFFFF,
-            REG_RATE_SHIFT: 12, REG_X_MAX: 0xFFFF, REG_DESC_BASE_LO: 0, REG_DESC_BASE_HI: 0,
-            REG_DESC_COUNT: 0, REG_LOAD_CTRL: 0,
+            REG_RATE_SHIFT: 12, REG_X_MAX: 0xFFFF, REG_MODES: 0, REG_DESC_BASE_LO: 0,
+            REG_DESC_BASE_HI: 0, REG_DESC_COUNT: 0, REG_LOAD_CTRL: 0,
         }
         for m in range(cfg.MATERIALS):
             self.regs[REG_OUT_SHIFT + 4 * m] = 8
+        for b in range(cfg.BINS):
+            self.regs[REG_EDGE_GAIN + 4 * b] = 0
+            self.regs[REG_CORNER_GAIN + 4 * b] = 0
         self.irq_status = 0
         self.edge_events = 0  # IRQ_STATUS bits raised by events of the current edge
         self.previous_events = 0  # and of the edge before it
@@ -186,18 +202,22 @@ class Model:
         cfg = self.cfg
         word = (WORD, 0, WORD)
         fields = {
-            REG_CTRL: (0x1, 0, 1), REG_IRQ_STATUS: (0xFF, 0, 0xFF), REG_IRQ_ENABLE: (0xFF, 0, 0xFF),
+            REG_CTRL: (0x1, 0, 1), REG_IRQ_STATUS: (IRQ_BITS, 0, IRQ_BITS),
+            REG_IRQ_ENABLE: (IRQ_BITS, 0, IRQ_BITS),
             REG_PIXELS_PER_VIEW: (0xFFFF, 1, cfg.PIXELS_MAX),
             REG_ROW_PIXELS: (0xFFFF, 1, cfg.PIXELS_MAX),
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x1, 0, 1),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
         }
         for m in range(cfg.MATERIALS):
             fields[REG_OUT_SHIFT + 4 * m] = (0xF, 0, 15)
+        for b in range(cfg.BINS):
+            fields[REG_EDGE_GAIN + 4 * b] = (0xFFFF, 0, 0xFFFF)
+            fields[REG_CORNER_GAIN + 4 * b] = (0xFFFF, 0, 0xFFFF)
         return fields
 
     def apb_write(self, addr, data, strb=0xF):
@@ -250,6 +270,8 @@ class Model:
             return cfg.BINS | cfg.MATERIALS << 8 | cfg.MAX_DEGREE << 16 | cfg.LANES << 24
         if addr == REG_BUILD1:
             return cfg.PIXELS_MAX | cfg.GROUPS << 16
+        if addr == REG_BUILD2:
+            return cfg.ROW_MAX
         if addr == REG_STATUS:
             status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
                       | int(self.in_flight) << 3 | int(self.quiesce is not None) << 4)
@@ -273,6 +295,9 @@ class Model:
         if addr == REG_ACTIVE_DEGREE:
             params = self.records[self.epoch].params
             return params.degree if params else 0
+        if addr == REG_ACTIVE_MODES:
+            params = self.records[self.epoch].params
+            return params.modes if params else 0
         if addr == REG_DESC_BASE_HI:
             # bits at and above ADDR_W are ignored, whether they read back is not specified
             return self.regs[addr], WORD >> min(32, max(0, 64 - self.addr_w))
@@ -318,7 +343,8 @@ class Model:
     @property
     def in_flight(self):
         """Some pixel beat is accepted and not yet reported at the output."""
-        waiting = self.view is not None and self.view.waiting is not None
+        view = self.view
+        waiting = view is not None and (view.waiting is not None or bool(view.held))
         return waiting or any(not beat.tlast for beat in self.expected)
 
     def _error(self, message):
@@ -340,7 +366,12 @@ class Model:
         return Params(
             degree=regs[REG_DEGREE], flux_ref=regs[REG_FLUX_REF], starve_min=regs[REG_STARVE_MIN],
             sat_level=regs[REG_SAT_LEVEL], rate_shift=regs[REG_RATE_SHIFT], x_max=regs[REG_X_MAX],
-            out_shift=tuple(regs[REG_OUT_SHIFT + 4 * m] for m in range(self.cfg.MATERIALS)))
+            modes=regs[REG_MODES],
+            out_shift=tuple(regs[REG_OUT_SHIFT + 4 * m] for m in range(self.cfg.MATERIALS)),
+            edge_gain=tuple(arith.sign_extend(regs[REG_EDGE_GAIN + 4 * b], 16)
+                            for b in range(self.cfg.BINS)),
+            corner_gain=tuple(arith.sign_extend(regs[REG_CORNER_GAIN + 4 * b], 16)
+                              for b in range(self.cfg.BINS)))
 
     def _pass(self, capture, write, check_live):
         base, count, params = capture
@@ -349,7 +380,8 @@ class Model:
 
     def _old_epoch_in_flight(self):
         view = self.view
-        if view is not None and view.waiting is not None and view.epoch != self.epoch:
+        held = view is not None and (view.waiting is not None or bool(view.held))
+        if held and view.epoch != self.epoch:
             return True
         return any(not beat.tlast and beat.info["epoch"] != self.epoch for beat in self.expected)
 
@@ -506,6 +538,15 @@ class Model:
         view = _View(number=number, ppv=self.regs[REG_PIXELS_PER_VIEW],
                      row_pixels=self.regs[REG_ROW_PIXELS], epoch=self.epoch,
                      record=self.records[self.epoch], summary=summary)
+        params = view.record.params
+        if params is not None and params.modes >> MODE_CHARGE_SHARING & 1:
+            if view.row_pixels > self.cfg.ROW_MAX:
+                view.summary |= 1 << SUM_ROW_WIDE
+                self._event(IRQ_ROW_WIDE)
+            else:
+                view.sharing = True
+                view.rate, view.counts, view.usable = [], [], []
+                view.held = deque()
         self.view = view
         if self.cfg.two_beat_header:
             view.flux_pending = True
@@ -534,6 +575,9 @@ class Model:
             self._count(REG_CUT_COUNT)
             return
         counts = [(tdata >> (16 * b)) & 0xFFFF for b in range(self.cfg.BINS)]
+        if view.sharing:
+            self._window_accept(view, counts)
+            return
         pixel = self._front_end(view, view.accepted, counts)
         view.accepted += 1
         self._badpix(view, pixel)
@@ -550,6 +594,9 @@ class Model:
             self._event(IRQ_TRUNCATED)
             self.truncations_unsettled.append(view.number)
             while view.accepted < view.ppv:
+                if view.sharing:
+                    self._window_accept(view, None)
+                    continue
                 pad = _Pixel(index=view.accepted, padded=True)
                 view.accepted += 1
                 self._badpix(view, pad)
@@ -576,6 +623,46 @@ class Model:
         row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
         return _Pixel(index=index, padded=False, bad=self.tables.bad[select[2]][index],
                       row_end=row_end, x=x, flags=flags)
+
+    def _window_accept(self, view, counts):
+        """A pixel (counts None for a pad) reaches the neighbour window of a sharing view."""
+        params = view.record.params
+        select = view.record.select
+        if counts is None:
+            view.rate.append(None)
+            view.counts.append([0] * self.cfg.BINS)
+            view.usable.append(False)
+        else:
+            rate = arith.rate_correct(counts, self.tables.rate[select[0]], params.rate_shift,
+                                      params.starve_min, params.sat_level)
+            view.rate.append(rate)
+            view.counts.append(rate[0])
+            view.usable.append(not self.tables.bad[select[2]][view.accepted])
+        view.held.append(view.accepted)
+        arrived = view.accepted
+        view.accepted += 1
+
+        # release held pixels in order
+        while view.held and arith.last_neighbour(view.held[0], view.row_pixels,
+                                                 view.ppv) <= arrived:
+            self._badpix(view, self._window_release(view, view.held.popleft()))
+
+    def _window_release(self, view, index):
+        if view.rate[index] is None:
+            return _Pixel(index=index, padded=True)
+        cfg = self.cfg
+        params = view.record.params
+        _, starved, saturated = view.rate[index]
+        shared = arith.charge_sharing(index, view.row_pixels, view.ppv, view.counts,
+                                      view.usable.__getitem__, params.edge_gain,
+                                      params.corner_gain)
+        starved = [s or t == 0 for s, t in zip(starved, shared)]
+        air = self.tables.air[view.record.select[1]][index]
+        x = [arith.line_integral(air[b], shared[b], view.norm, starved[b]) for b in range(cfg.BINS)]
+        flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
+        row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
+        return _Pixel(index=index, padded=False, bad=not view.usable[index], row_end=row_end,
+                      x=x, flags=flags)
 
     def _badpix(self, view, pixel):
         if pixel.padded:

@@ -12,6 +12,7 @@ class Config:
     LANES: int = 8
     PIXELS_MAX: int = 4096
     GROUPS: int = 64
+    ROW_MAX: int = 64
 
     @property
     def slot_groups(self):

@@ -49,6 +49,9 @@ class Params:
     rate_shift: int = 12
     x_max: int = 0xFFFF
     out_shift: tuple = (8, 8, 8)
+    modes: int = 0
+    edge_gain: tuple = ()  # signed Q1.15, one a bin
+    corner_gain: tuple = ()
 
 
 @dataclass(frozen=True)
