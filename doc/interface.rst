@@ -476,8 +476,9 @@ Its behaviour is seen at the ports as follows:
   pixel of a view (a pad included) reaches the unit, every pixel that it
   still holds for the view is released without waiting for the next view.
 * The first row of the next view is accepted while the last rows of a view
-  are released. The input waits only where a new pixel would overwrite a
-  line-buffer entry that a held pixel still needs.
+  are released. With the output not stalled, the input waits only where a
+  new pixel would overwrite a line-buffer entry that a held pixel still
+  needs.
 * A pixel of a view with charge sharing off passes with a short fixed delay
   when the unit holds no pixel. Otherwise it waits behind the held pixels of
   the view before, so a mode change between views never lets a view
