@@ -2,9 +2,8 @@
 module pmd_badpix
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t CFG           = PMD_CFG_DEFAULT,
-    parameter type      line_pixel_t  = logic,
-    parameter type      table_write_t = logic
+    parameter pmd_cfg_t CFG          = PMD_CFG_DEFAULT,
+    parameter type      line_pixel_t = logic
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -18,70 +17,25 @@ module pmd_badpix
 
     output logic        out_valid_o,
     input  logic        out_ready_i,
-    output line_pixel_t out_data_o,
-
-    input pmd_select_t [1:0] select_i,
-
-    input logic         table_write_valid_i,
-    input table_write_t table_write_i
+    output line_pixel_t out_data_o
 );
 
   // SIZES
   localparam int unsigned BINS = CFG.BINS;
   localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned BIT_W = 6;  // pixel within a bad-map word
-  localparam int unsigned MAP_WORD_W = 1 << BIT_W;
-  localparam int unsigned WORD_ADDR_W = PIX_W - BIT_W;
-  localparam int unsigned COPIES = 2;
 
   typedef logic [BINS-1:0][X_W-1:0] bins_t;
 
-  // BAD MAP
-  // Both copies share one two-port RAM with the copy as the top address bit, so that the map
-  // fits one macro. The loader writes only a copy that no pixel reads, so the ports never meet
-  // on one address.
-  localparam int unsigned MAP_DEPTH = COPIES << WORD_ADDR_W;
-
-  logic                          handshake;
-  logic                          map_read;
-  logic                          map_read_epoch;
-  logic                          map_read_copy;
-  logic                          map_write;
-  logic        [ MAP_WORD_W-1:0] map_rdata;
-  logic        [WORD_ADDR_W-1:0] map_write_addr;
-  logic        [WORD_ADDR_W-1:0] map_read_addr;
+  logic        handshake;
 
   // LOOKAHEAD
-  logic                          look_valid_q;
-  line_pixel_t                   look_q;
-  logic                          look_bad;
-  logic                          look_move;
+  logic        look_valid_q;
+  line_pixel_t look_q;
+  logic        look_bad;
+  logic        look_move;
 
-  // Read data is valid only in the cycle after the read, so the word of a waiting lookahead
-  // pixel is read again in every cycle until the pixel moves on.
   assign handshake = in_valid_i && in_ready_o;
-  assign map_read = in_valid_i || !in_ready_o;
-  assign map_read_epoch = in_ready_o ? in_data_i.tag.epoch : look_q.tag.epoch;
-  assign map_read_copy = select_i[map_read_epoch].bad;
-  assign map_read_addr = in_ready_o ? in_data_i.tag.index[PIX_W-1:BIT_W] :
-      look_q.tag.index[PIX_W-1:BIT_W];
-  assign map_write = table_write_valid_i && table_write_i.table_id == TABLE_BAD;
-  assign map_write_addr = table_write_i.addr[WORD_ADDR_W-1:0];
-
-  pmd_ram_1r1w #(
-      .DEPTH(MAP_DEPTH),
-      .WIDTH(MAP_WORD_W)
-  ) u_bad_ram (
-      .clk_i  (clk_i),
-      .re_i   (map_read),
-      .raddr_i({map_read_copy, map_read_addr}),
-      .rdata_o(map_rdata),
-      .we_i   (map_write),
-      .waddr_i({table_write_i.copy, map_write_addr}),
-      .wdata_i(table_write_i.data[MAP_WORD_W-1:0])
-  );
-
-  assign look_bad = map_rdata[look_q.tag.index[BIT_W-1:0]];
+  assign look_bad  = look_q.tag.bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,15 +54,16 @@ module pmd_badpix
   // CENTER
   logic        center_valid_q;
   line_pixel_t center_q;
-  logic        center_bad_q;
+  logic        center_bad;
   logic        center_padded;
   logic        center_replace;
   logic        center_release;
   logic        center_move;
   logic        out_free;
 
+  assign center_bad = center_q.tag.bad;
   assign center_padded = center_q.tag.flags[FLAG_PADDED];
-  assign center_replace = center_bad_q && !center_padded;
+  assign center_replace = center_bad && !center_padded;
 
   // A bad pixel inside a row waits for its right neighbour.
   assign center_release = center_valid_q && (!center_replace || center_q.tag.row_end || look_valid_q);
@@ -127,8 +82,7 @@ module pmd_badpix
 
   always_ff @(posedge clk_i) begin
     if (look_move) begin
-      center_q     <= look_q;
-      center_bad_q <= look_bad;
+      center_q <= look_q;
     end
   end
 
@@ -142,14 +96,14 @@ module pmd_badpix
     end else if (center_move) begin
       if (center_q.tag.row_end) begin
         left_valid_q <= 1'b0;
-      end else if (!center_bad_q && !center_padded) begin
+      end else if (!center_bad && !center_padded) begin
         left_valid_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (center_move && !center_bad_q && !center_padded) begin
+    if (center_move && !center_bad && !center_padded) begin
       left_q <= center_q.x;
     end
   end
@@ -217,10 +171,6 @@ module pmd_badpix
       out_data_o
   ))
   else $error("output pixel changed before its handshake");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(map_write && map_read && table_write_i.copy == map_read_copy))
-  else $error("bad-map write hit the copy being read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    center_valid_q && look_valid_q && !center_q.tag.row_end

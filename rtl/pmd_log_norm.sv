@@ -1,11 +1,12 @@
-// Line integrals from corrected counts: one bin a cycle through the shared log datapath.
+// Line integrals from window pixels through the shared log datapath, with charge-sharing products.
 module pmd_log_norm
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t CFG           = PMD_CFG_DEFAULT,
-    parameter type      corr_pixel_t  = logic,
-    parameter type      line_pixel_t  = logic,
-    parameter type      table_write_t = logic
+    parameter pmd_cfg_t CFG            = PMD_CFG_DEFAULT,
+    parameter type      window_pixel_t = logic,
+    parameter type      line_pixel_t   = logic,
+    parameter type      gain_set_t     = logic,
+    parameter type      table_write_t  = logic
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -13,15 +14,16 @@ module pmd_log_norm
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic        in_valid_i,
-    output logic        in_ready_o,
-    input  corr_pixel_t in_data_i,
+    input  logic          in_valid_i,
+    output logic          in_ready_o,
+    input  window_pixel_t in_data_i,
 
     output logic        out_valid_o,
     input  logic        out_ready_i,
     output line_pixel_t out_data_o,
 
     input pmd_params_t [1:0] params_i,
+    input gain_set_t   [1:0] gains_i,
     input pmd_select_t [1:0] select_i,
 
     input logic         table_write_valid_i,
@@ -34,46 +36,81 @@ module pmd_log_norm
   localparam int unsigned PIX_W = pixel_width(CFG);
   localparam int unsigned BIN_W = clog2_min1(BINS);
   localparam int unsigned AIR_W = BINS << $clog2(X_W);
-  localparam int unsigned STEP_W = $clog2(BINS + 2);
+  localparam int unsigned STEP_W = $clog2(2 * BINS + 2);
   localparam int unsigned NORM_W = LOG_W + 1;  // signed flux norm
-  localparam int unsigned SUM_W = LOG_W + 3;  // signed bin sum before rounding
+  localparam int unsigned LEVEL_W = LOG_W + 3;  // signed bin level before rounding
   localparam int unsigned ROUND_SHIFT = LOG_FRAC_W - 12;
+  localparam int unsigned PRODUCT_W = DIFF_W + GAIN_W;
+  localparam int unsigned SHARE_W = PRODUCT_W + 3;  // m << 15 plus two products
   localparam int unsigned COPIES = 2;
 
   localparam logic [STEP_W-1:0] STEP_REF = STEP_W'(1);
   localparam logic [STEP_W-1:0] STEP_FIRST_BIN = STEP_W'(2);
   localparam logic [STEP_W-1:0] STEP_LAST_BIN = STEP_W'(BINS + 1);
+  localparam logic [STEP_W-1:0] STEP_LAST_PRODUCT = STEP_W'(2 * BINS + 1);
   localparam logic [ROUND_SHIFT-1:0] ROUND_HALF = ROUND_SHIFT'(1 << (ROUND_SHIFT - 1));
+  localparam logic [GAIN_SHIFT-1:0] GAIN_HALF = GAIN_SHIFT'(1 << (GAIN_SHIFT - 1));
   localparam logic [X_W-1:0] X_FULL = '1;
+  localparam logic [SUM_W-1:0] SHARE_FULL = '1;
+
+  if (SHARE_W < SUM_W + GAIN_SHIFT + 2) begin : g_share_narrow
+    $fatal(1, "charge-sharing sum narrower than the scaled count");
+  end
 
   // SLOT TAGS
   typedef type (in_data_i.tag) pixel_tag_t;
 
-  typedef enum logic [1:0] {
-    SLOT_FLUX = 2'd0,
-    SLOT_REF  = 2'd1,
-    SLOT_BIN  = 2'd2
+  typedef enum logic [2:0] {
+    SLOT_FLUX   = 3'd0,
+    SLOT_REF    = 3'd1,
+    SLOT_BIN    = 3'd2,
+    SLOT_EDGE   = 3'd3,  // KE * De of a bin
+    SLOT_CORNER = 3'd4   // KC * Dc of a bin, back as its log slot
   } slot_kind_e;
 
   typedef struct packed {
     slot_kind_e       kind;
     logic [BIN_W-1:0] bin;
     logic             starved;
+    logic             empty;    // t = 0 on a corrected bin
+    logic             norm;     // flux-norm register of the view
+    logic [SUM_W-1:0] count;    // m of the bin, read when the edge product leaves
     pixel_tag_t       pixel;
   } slot_t;
 
-  logic                    advance;
+  logic                        advance;
+
+  // LOOK-AHEAD FROM THE LOG DATAPATH
+  logic                        next_valid;
+  slot_t                       next_slot;
+  logic signed [PRODUCT_W-1:0] next_product;
+  logic                        reentry;
+
+  // A corner product comes back as the log slot of its bin and takes the issue cycle in which it
+  // leaves the multiplier.
+  assign reentry = next_valid && next_slot.kind == SLOT_CORNER;
 
   // ISSUE
-  // A view's first pixel runs steps 0 (flux) and 1 (FLUX_REF) before its bins,
-  // and every other pixel starts at the first bin step.
-  logic       [STEP_W-1:0] step_q;
-  logic       [STEP_W-1:0] step;
-  logic       [ BIN_W-1:0] issue_bin;
-  logic                    issue_last;
-  slot_kind_e              issue_kind;
-  logic       [FLUX_W-1:0] issue_operand;
-  slot_t                   issue_slot;
+  // A view's first pixel runs steps 0 (flux) and 1 (FLUX_REF) before its bins. Then a pixel takes
+  // one log step a bin, or with correct set an edge and a corner product step a bin.
+  logic                     correct;
+  logic        [STEP_W-1:0] step_q;
+  logic        [STEP_W-1:0] step;
+  logic        [ BIN_W-1:0] issue_bin;
+  logic                     issue_last;
+  logic                     issue_corner;
+  slot_kind_e               issue_kind;
+  logic        [FLUX_W-1:0] issue_operand;
+  logic signed [DIFF_W-1:0] issue_factor;
+  logic signed [GAIN_W-1:0] issue_gain;
+  slot_t                    issue_slot;
+  logic                     issue;
+  logic        [       2:0] corner_flight_q;  // operand, shift and lookup stages
+  logic                     norm_select_q;
+  gain_set_t                gains;
+
+  assign correct = in_data_i.correct;
+  assign gains   = gains_i[in_data_i.tag.epoch];
 
   always_comb begin
     step = step_q;
@@ -82,8 +119,15 @@ module pmd_log_norm
     end
   end
 
-  assign issue_bin  = (step >= STEP_FIRST_BIN) ? BIN_W'(step - STEP_FIRST_BIN) : '0;
-  assign issue_last = step == STEP_LAST_BIN;
+  assign issue_corner = step[0];
+  assign issue_last   = step == (correct ? STEP_LAST_PRODUCT : STEP_LAST_BIN);
+
+  always_comb begin
+    issue_bin = '0;
+    if (step >= STEP_FIRST_BIN) begin
+      issue_bin = correct ? BIN_W'((step - STEP_FIRST_BIN) >> 1) : BIN_W'(step - STEP_FIRST_BIN);
+    end
+  end
 
   always_comb begin
     if (step == '0) begin
@@ -93,8 +137,18 @@ module pmd_log_norm
       issue_kind    = SLOT_REF;
       issue_operand = params_i[in_data_i.tag.epoch].flux_ref;
     end else begin
-      issue_kind    = SLOT_BIN;
+      issue_kind    = !correct ? SLOT_BIN : issue_corner ? SLOT_CORNER : SLOT_EDGE;
       issue_operand = FLUX_W'(in_data_i.count[issue_bin]);
+    end
+  end
+
+  always_comb begin
+    if (issue_corner) begin
+      issue_factor = in_data_i.corner_diff[issue_bin];
+      issue_gain   = gains.corner_gain[issue_bin];
+    end else begin
+      issue_factor = in_data_i.edge_diff[issue_bin];
+      issue_gain   = gains.edge_gain[issue_bin];
     end
   end
 
@@ -103,63 +157,125 @@ module pmd_log_norm
     issue_slot.kind    = issue_kind;
     issue_slot.bin     = issue_bin;
     issue_slot.starved = in_data_i.starved[issue_bin];
+    issue_slot.norm    = (issue_kind == SLOT_FLUX) ? !norm_select_q : norm_select_q;
+    issue_slot.count   = in_data_i.count[issue_bin];
     issue_slot.pixel   = in_data_i.tag;
   end
 
-  assign in_ready_o = advance && in_valid_i && issue_last;
+  // A direct log slot waits while a corner product is in flight, because that bin's log slot
+  // enters behind it and the bins must leave in order. The flux slots need not wait, since each
+  // view normalizes with a register of its own.
+  assign issue = in_valid_i && !reentry && !(issue_kind == SLOT_BIN && corner_flight_q != '0);
+  assign in_ready_o = advance && issue && issue_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
-    end else if (advance && in_valid_i) begin
-      step_q <= issue_last ? '0 : step + STEP_W'(1);
+      step_q          <= '0;
+      corner_flight_q <= '0;
+      norm_select_q   <= 1'b0;
+    end else if (advance) begin
+      if (issue) begin
+        step_q <= issue_last ? '0 : step + STEP_W'(1);
+      end
+      if (issue && issue_kind == SLOT_FLUX) begin
+        norm_select_q <= !norm_select_q;
+      end
+      corner_flight_q <= {corner_flight_q[1:0], issue && issue_kind == SLOT_CORNER};
     end
   end
 
-  logic               operand_valid_q;
-  logic  [FLUX_W-1:0] operand_q;
-  slot_t              operand_slot_q;
+  // CHARGE-SHARING SUM
+  // The edge product starts the sum at (m << 15) + 2^14, and the corner product completes
+  // t = usat22(sum >> 15), which enters the log datapath in place of an issue.
+  logic signed [SHARE_W-1:0] share_sum_q;
+  logic signed [SHARE_W-1:0] share_total;
+  logic        [  SUM_W-1:0] share_level;
+  slot_t                     reentry_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (advance && next_valid && next_slot.kind == SLOT_EDGE) begin
+      share_sum_q <= $signed(SHARE_W'({next_slot.count, GAIN_HALF})) + SHARE_W'(next_product);
+    end
+  end
+
+  assign share_total = share_sum_q + SHARE_W'(next_product);
+
+  always_comb begin
+    if (share_total[SHARE_W-1]) begin
+      share_level = '0;
+    end else if (share_total[SHARE_W-2:GAIN_SHIFT+SUM_W] != '0) begin
+      share_level = SHARE_FULL;
+    end else begin
+      share_level = share_total[GAIN_SHIFT+:SUM_W];
+    end
+  end
+
+  always_comb begin
+    reentry_slot         = next_slot;
+    reentry_slot.kind    = SLOT_BIN;
+    reentry_slot.empty   = share_level == '0;
+    reentry_slot.starved = next_slot.starved || share_level == '0;
+  end
+
+  // OPERAND REGISTER
+  logic                     operand_valid_q;
+  logic        [FLUX_W-1:0] operand_q;
+  slot_t                    operand_slot_q;
+  logic                     operand_product_q;
+  logic signed [DIFF_W-1:0] operand_factor_q;
+  logic signed [GAIN_W-1:0] operand_gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_valid_q <= 1'b0;
     end else if (advance) begin
-      operand_valid_q <= in_valid_i;
+      operand_valid_q <= issue || reentry;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      operand_q      <= issue_operand;
-      operand_slot_q <= issue_slot;
+      if (reentry) begin
+        operand_q         <= FLUX_W'(share_level);
+        operand_slot_q    <= reentry_slot;
+        operand_product_q <= 1'b0;
+      end else begin
+        operand_q         <= issue_operand;
+        operand_slot_q    <= issue_slot;
+        operand_product_q <= issue_kind == SLOT_EDGE || issue_kind == SLOT_CORNER;
+      end
+      operand_factor_q <= issue_factor;
+      operand_gain_q   <= issue_gain;
     end
   end
 
   // LOG DATAPATH
-  logic              next_valid;
-  // Only the kind and pixel of the look-ahead slot are used.
-  // verilator lint_off UNUSEDSIGNAL
-  slot_t             next_slot;
-  // verilator lint_on UNUSEDSIGNAL
   logic              log_valid;
   logic  [LOG_W-1:0] log_value;
+  // The count of a slot is read only where its edge product leaves the multiplier.
+  // verilator lint_off UNUSEDSIGNAL
   slot_t             log_slot;
+  // verilator lint_on UNUSEDSIGNAL
 
   pmd_log_unit #(
       .CFG  (CFG),
       .tag_t(slot_t)
   ) u_log_unit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .advance_i   (advance),
-      .in_valid_i  (operand_valid_q),
-      .in_value_i  (operand_q),
-      .in_tag_i    (operand_slot_q),
-      .next_valid_o(next_valid),
-      .next_tag_o  (next_slot),
-      .out_valid_o (log_valid),
-      .out_value_o (log_value),
-      .out_tag_o   (log_slot)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .advance_i     (advance),
+      .in_valid_i    (operand_valid_q),
+      .in_value_i    (operand_q),
+      .in_tag_i      (operand_slot_q),
+      .in_product_i  (operand_product_q),
+      .in_factor_i   (operand_factor_q),
+      .in_gain_i     (operand_gain_q),
+      .next_valid_o  (next_valid),
+      .next_tag_o    (next_slot),
+      .next_product_o(next_product),
+      .out_valid_o   (log_valid),
+      .out_value_o   (log_value),
+      .out_tag_o     (log_slot)
   );
 
   logic log_bin;
@@ -221,40 +337,44 @@ module pmd_log_norm
   assign air_entry = air_rdata[air_copy_q];
 
   // FLUX NORM
-  logic signed [NORM_W-1:0] norm_q;
+  // Two registers, so that a view's flux slots may pass the last corrected bins of the view before.
+  logic signed [NORM_W-1:0] norm_q[2];
 
   always_ff @(posedge clk_i) begin
     if (advance && log_valid) begin
       if (log_slot.kind == SLOT_FLUX) begin
-        norm_q <= NORM_W'(log_value);
+        norm_q[log_slot.norm] <= NORM_W'(log_value);
       end else if (log_slot.kind == SLOT_REF) begin
-        norm_q <= norm_q - NORM_W'(log_value);
+        norm_q[log_slot.norm] <= norm_q[log_slot.norm] - NORM_W'(log_value);
       end
     end
   end
 
   // NORMALIZATION AND CLAMPS
   // The rounding half is placed below the air reference, whose low eight bits are zero.
-  logic        [  X_W-1:0] air_bin;
-  logic signed [SUM_W-1:0] sum;
-  logic        [  X_W-1:0] x;
+  logic        [    X_W-1:0] air_bin;
+  logic signed [LEVEL_W-1:0] level;
+  logic        [    X_W-1:0] x;
 
   assign air_bin = air_entry[log_slot.bin];
-  assign sum = SUM_W'({air_bin, ROUND_HALF}) + SUM_W'(norm_q) - SUM_W'(log_value);
+  assign level = LEVEL_W'({air_bin, ROUND_HALF}) + LEVEL_W'(norm_q[log_slot.norm]) -
+      LEVEL_W'(log_value);
 
   always_comb begin
-    if (log_slot.starved || (!sum[SUM_W-1] && sum[SUM_W-2:ROUND_SHIFT+X_W] != '0)) begin
+    if (log_slot.starved || (!level[LEVEL_W-1] && level[LEVEL_W-2:ROUND_SHIFT+X_W] != '0)) begin
       x = X_FULL;
-    end else if (sum[SUM_W-1]) begin
+    end else if (level[LEVEL_W-1]) begin
       x = '0;
     end else begin
-      x = sum[ROUND_SHIFT+:X_W];
+      x = level[ROUND_SHIFT+:X_W];
     end
   end
 
   // ASSEMBLY
   // Bins 0 to BINS-2 shift in from the top, and the last bin goes straight out.
-  logic [BINS-2:0][X_W-1:0] assembly_q;
+  logic       [BINS-2:0][X_W-1:0] assembly_q;
+  logic                           empty_seen_q;
+  pixel_tag_t                     out_tag;
 
   always_ff @(posedge clk_i) begin
     if (advance && log_bin && !log_last) begin
@@ -262,6 +382,22 @@ module pmd_log_norm
       for (int unsigned b = 0; b + 2 < BINS; b++) begin
         assembly_q[b] <= assembly_q[b+1];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_seen_q <= 1'b0;
+    end else if (advance && log_bin) begin
+      empty_seen_q <= !log_last && (empty_seen_q || log_slot.empty);
+    end
+  end
+
+  // A pad never takes STARVED.
+  always_comb begin
+    out_tag = log_slot.pixel;
+    if ((empty_seen_q || log_slot.empty) && !log_slot.pixel.flags[FLAG_PADDED]) begin
+      out_tag.flags[FLAG_STARVED] = 1'b1;
     end
   end
 
@@ -281,7 +417,7 @@ module pmd_log_norm
 
   always_ff @(posedge clk_i) begin
     if (advance && log_bin && log_last) begin
-      out_data_q.tag <= log_slot.pixel;
+      out_data_q.tag <= out_tag;
       out_data_q.x   <= {x, assembly_q};
     end
   end
@@ -318,11 +454,56 @@ module pmd_log_norm
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
   else $error("handshake unknown");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance |=> reentry == $past(
+      corner_flight_q[2]
+  ))
+  else $error("corner product left the multiplier out of step with its issue");
+
+  // Each corner product leaves the multiplier after the edge product of its bin.
+  logic             edge_seen_q;
+  logic [BIN_W-1:0] edge_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_seen_q <= 1'b0;
+      edge_bin_q  <= '0;
+    end else if (advance && next_valid && next_slot.kind == SLOT_EDGE) begin
+      edge_seen_q <= 1'b1;
+      edge_bin_q  <= next_slot.bin;
+    end else if (advance && reentry) begin
+      edge_seen_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reentry |-> edge_seen_q && edge_bin_q == next_slot.bin)
+  else $error("corner product without the edge product of its bin");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   next_valid && next_slot.kind == SLOT_EDGE |-> !edge_seen_q)
+  else $error("edge product before the corner product of the bin ahead");
+
+  // Bins leave the log datapath in order, each pixel from bin 0.
+  logic [BIN_W-1:0] bin_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_expected_q <= '0;
+    end else if (advance && log_bin) begin
+      bin_expected_q <= log_last ? '0 : bin_expected_q + BIN_W'(1);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_bin |-> log_slot.bin == bin_expected_q)
+  else $error("bin %0d left the log datapath out of order", log_slot.bin);
+
   // PROGRESS
+  // A corrected pixel issues 2 * BINS + 2 slots around the return of up to BINS + 1 corner
+  // products, and its last bin leaves ten cycles after its last corner product is issued.
   pmd_progress_check #(
-      .WAIT_BASE     (BINS + 1),
+      .WAIT_BASE     (3 * BINS + 2),
       .WAIT_STALLS   (3),
-      .LATENCY_BASE  (6),
+      .LATENCY_BASE  (10),
       .LATENCY_STALLS(4)
   ) u_progress_check (
       .clk_i      (clk_i),

@@ -1,4 +1,4 @@
-// Natural log of a 32-bit count as unsigned Q5.20, one input a cycle.
+// Natural log of a 32-bit count as unsigned Q5.20, or one signed product, one input a cycle.
 module pmd_log_unit
   import pmd_pkg::*;
 #(
@@ -20,9 +20,16 @@ module pmd_log_unit
     input logic [FLUX_W-1:0] in_value_i,
     input tag_t              in_tag_i,
 
+    // An entry with in_product_i set takes in_factor_i * in_gain_i instead of a log. The inputs
+    // default to log entries, so that an instance without products may leave them open.
+    input logic                     in_product_i = 1'b0,
+    input logic signed [DIFF_W-1:0] in_factor_i = '0,
+    input logic signed [GAIN_W-1:0] in_gain_i = '0,
+
     // entry that reaches the output on the next advance
-    output logic next_valid_o,
-    output tag_t next_tag_o,
+    output logic                            next_valid_o,
+    output tag_t                            next_tag_o,
+    output logic signed [DIFF_W+GAIN_W-1:0] next_product_o, // when it is a product entry
 
     output logic             out_valid_o,
     output logic [LOG_W-1:0] out_value_o,
@@ -35,11 +42,16 @@ module pmd_log_unit
   localparam int unsigned FRACTION_W = 16;
   localparam int unsigned BASE_W = LOG_FRAC_W;
   localparam int unsigned SLOPE_W = 12;
-  localparam int unsigned FACTOR_W = COEF_W;
+  localparam int unsigned FACTOR_W = DIFF_W;
   localparam int unsigned MULTIPLICAND_W = FRACTION_W + 1;
   localparam int unsigned PRODUCT_W = FACTOR_W + MULTIPLICAND_W;
-  localparam int unsigned PRODUCT_KEEP_W = SLOPE_W + FRACTION_W;
+  localparam int unsigned PRODUCT_KEEP_W = DIFF_W + GAIN_W;  // exact for a signed product
+  localparam int unsigned LOG_PRODUCT_W = SLOPE_W + FRACTION_W;
   localparam int unsigned ROUND_SHIFT = 16;
+
+  if (FACTOR_W <= SLOPE_W || MULTIPLICAND_W <= GAIN_W) begin : g_multiplier_narrow
+    $fatal(1, "log unit multiplier narrower than its operands");
+  end
 
   // STAGE 1: LEADING ONE AND NORMALIZING SHIFT
   logic [EXPONENT_W-1:0] leading_one;
@@ -60,11 +72,14 @@ module pmd_log_unit
   // A zero input takes e = 0 and m = 0, which gives L = 0 like an input of one.
   assign normalized = in_value_i << (~leading_one);
 
-  logic                  shift_valid_q;
-  logic [EXPONENT_W-1:0] shift_exponent_q;
-  logic [   INDEX_W-1:0] shift_index_q;
-  logic [FRACTION_W-1:0] shift_fraction_q;
-  tag_t                  shift_tag_q;
+  logic                         shift_valid_q;
+  logic        [EXPONENT_W-1:0] shift_exponent_q;
+  logic        [   INDEX_W-1:0] shift_index_q;
+  logic        [FRACTION_W-1:0] shift_fraction_q;
+  tag_t                         shift_tag_q;
+  logic                         shift_product_q;
+  logic signed [    DIFF_W-1:0] shift_factor_q;
+  logic signed [    GAIN_W-1:0] shift_gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,6 +95,9 @@ module pmd_log_unit
       shift_index_q    <= normalized[FLUX_W-2-:INDEX_W];
       shift_fraction_q <= normalized[FLUX_W-2-INDEX_W-:FRACTION_W];
       shift_tag_q      <= in_tag_i;
+      shift_product_q  <= in_product_i;
+      shift_factor_q   <= in_factor_i;
+      shift_gain_q     <= in_gain_i;
     end
   end
 
@@ -96,12 +114,15 @@ module pmd_log_unit
       .exponent_term_o(table_exponent_term)
   );
 
-  logic                  lookup_valid_q;
-  logic [    BASE_W-1:0] lookup_base_q;
-  logic [   SLOPE_W-1:0] lookup_slope_q;
-  logic [     LOG_W-1:0] lookup_exponent_term_q;
-  logic [FRACTION_W-1:0] lookup_fraction_q;
-  tag_t                  lookup_tag_q;
+  logic                         lookup_valid_q;
+  logic        [    BASE_W-1:0] lookup_base_q;
+  logic        [   SLOPE_W-1:0] lookup_slope_q;
+  logic        [     LOG_W-1:0] lookup_exponent_term_q;
+  logic        [FRACTION_W-1:0] lookup_fraction_q;
+  tag_t                         lookup_tag_q;
+  logic                         lookup_product_q;
+  logic signed [    DIFF_W-1:0] lookup_factor_q;
+  logic signed [    GAIN_W-1:0] lookup_gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,22 +139,35 @@ module pmd_log_unit
       lookup_exponent_term_q <= table_exponent_term;
       lookup_fraction_q      <= shift_fraction_q;
       lookup_tag_q           <= shift_tag_q;
+      lookup_product_q       <= shift_product_q;
+      lookup_factor_q        <= shift_factor_q;
+      lookup_gain_q          <= shift_gain_q;
     end
   end
 
-  // STAGE 3: INTERPOLATION PRODUCT
+  // STAGE 3: INTERPOLATION OR SIGNED PRODUCT
+  // The one multiplier takes the slope and fraction zero-extended, or the operands of a product
+  // entry sign-extended.
   logic signed [      FACTOR_W-1:0] factor;
   logic signed [MULTIPLICAND_W-1:0] multiplicand;
   logic signed [     PRODUCT_W-1:0] product;
 
-  assign factor       = FACTOR_W'(lookup_slope_q);
-  assign multiplicand = {1'b0, lookup_fraction_q};
-  assign product      = factor * multiplicand;
+  always_comb begin
+    if (lookup_product_q) begin
+      factor       = lookup_factor_q;
+      multiplicand = MULTIPLICAND_W'(lookup_gain_q);
+    end else begin
+      factor       = FACTOR_W'(lookup_slope_q);
+      multiplicand = MULTIPLICAND_W'({1'b0, lookup_fraction_q});
+    end
+  end
 
-  logic                      multiply_valid_q;
-  logic [PRODUCT_KEEP_W-1:0] multiply_product_q;
-  logic [         LOG_W-1:0] multiply_sum_q;
-  tag_t                      multiply_tag_q;
+  assign product = factor * multiplicand;
+
+  logic                             multiply_valid_q;
+  logic signed [PRODUCT_KEEP_W-1:0] multiply_product_q;
+  logic        [         LOG_W-1:0] multiply_sum_q;
+  tag_t                             multiply_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,7 +177,7 @@ module pmd_log_unit
     end
   end
 
-  // The slope is below 2^12, so the product never reaches bit 28.
+  // A log product is below 2^28, and a signed product of the operand widths fits the kept width.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       multiply_product_q <= product[PRODUCT_KEEP_W-1:0];
@@ -155,10 +189,11 @@ module pmd_log_unit
   // STAGE 4: ROUNDED SUM
   // Only the bits above the rounding position are added.
   // verilator lint_off UNUSEDSIGNAL
-  logic [PRODUCT_KEEP_W-1:0] product_rounded;
+  logic [LOG_PRODUCT_W-1:0] product_rounded;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign product_rounded = multiply_product_q + PRODUCT_KEEP_W'(1 << (ROUND_SHIFT - 1));
+  assign product_rounded = multiply_product_q[LOG_PRODUCT_W-1:0] +
+      LOG_PRODUCT_W'(1 << (ROUND_SHIFT - 1));
 
   logic             out_valid_q;
   logic [LOG_W-1:0] out_value_q;
@@ -174,27 +209,37 @@ module pmd_log_unit
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      out_value_q <= multiply_sum_q + LOG_W'(product_rounded[PRODUCT_KEEP_W-1:ROUND_SHIFT]);
+      out_value_q <= multiply_sum_q + LOG_W'(product_rounded[LOG_PRODUCT_W-1:ROUND_SHIFT]);
       out_tag_q   <= multiply_tag_q;
     end
   end
 
-  assign next_valid_o = multiply_valid_q;
-  assign next_tag_o   = multiply_tag_q;
-  assign out_valid_o  = out_valid_q;
-  assign out_value_o  = out_value_q;
-  assign out_tag_o    = out_tag_q;
+  assign next_valid_o   = multiply_valid_q;
+  assign next_tag_o     = multiply_tag_q;
+  assign next_product_o = multiply_product_q;
+  assign out_valid_o    = out_valid_q;
+  assign out_value_o    = out_value_q;
+  assign out_tag_o      = out_tag_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off UNUSEDSIGNAL
-  logic product_high_bits;
+  logic log_product_high;
+  logic signed_product_high;
   // verilator lint_on UNUSEDSIGNAL
-  assign product_high_bits = |product[PRODUCT_W-1:PRODUCT_KEEP_W];
+  assign log_product_high = |product[PRODUCT_W-1:LOG_PRODUCT_W];
+  assign signed_product_high = product[PRODUCT_W-1:PRODUCT_KEEP_W-1] != '0 &&
+      product[PRODUCT_W-1:PRODUCT_KEEP_W-1] != '1;
 
   a_product_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> !product_high_bits)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_valid_q && !lookup_product_q |-> !log_product_high)
   else $error("log interpolation product overflows its kept width");
+
+  a_signed_product_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_valid_q && lookup_product_q |-> !signed_product_high)
+  else $error("signed product overflows its kept width");
 
   a_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(out_valid_o))

@@ -10,12 +10,9 @@ module pmd_badpix_progress_formal
 
     // free choices of the environment
     input logic                                            in_valid_i,
-    input logic        [pixel_width(CFG)+4+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
+    input logic        [pixel_width(CFG)+6+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
     input logic        [              CFG.BINS-1:0][X_W-1:0] in_x_i,
     input logic                                            out_ready_i,
-    input pmd_select_t [                       1:0]        select_i,
-    input logic                                            table_write_valid_i,
-    input logic [$bits(pmd_table_e)+1+table_addr_width(CFG)+table_data_width(CFG)-1:0] table_write_i,
     input logic                                            watch_i
 );
 
@@ -24,13 +21,10 @@ module pmd_badpix_progress_formal
 
   // DESIGN UNDER PROOF
   line_pixel_t  in_pixel;
-  table_write_t table_write;
   logic         in_ready;
   logic         out_valid;
   line_pixel_t  out_pixel;
   logic [SEQ_W-1:0] in_seq;
-
-  assign table_write = table_write_i;
 
   always_comb begin
     in_pixel         = '0;
@@ -39,21 +33,17 @@ module pmd_badpix_progress_formal
   end
 
   pmd_badpix #(
-      .CFG          (CFG),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
+      .CFG         (CFG),
+      .line_pixel_t(line_pixel_t)
   ) u_badpix (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .in_valid_i         (in_valid_i),
-      .in_ready_o         (in_ready),
-      .in_data_i          (in_pixel),
-      .out_valid_o        (out_valid),
-      .out_ready_i        (out_ready_i),
-      .out_data_o         (out_pixel),
-      .select_i           (select_i),
-      .table_write_valid_i(table_write_valid_i),
-      .table_write_i      (table_write)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_pixel),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_pixel)
   );
 
   // NEIGHBOUR WAIT

@@ -10,12 +10,16 @@ module pmd_log_norm_progress_formal
 
     // free choices of the environment
     input logic                                            in_valid_i,
-    input logic        [pixel_width(CFG)+4+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
+    input logic        [pixel_width(CFG)+6+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
     input logic        [                FLUX_W-1:0]        in_flux_i,
+    input logic                                            in_correct_i,
     input logic        [              CFG.BINS-1:0]        in_starved_i,
-    input logic        [              CFG.BINS-1:0][CORR_W-1:0] in_count_i,
+    input logic        [              CFG.BINS-1:0][SUM_W-1:0] in_count_i,
+    input logic        [              CFG.BINS-1:0][DIFF_W-1:0] in_edge_diff_i,
+    input logic        [              CFG.BINS-1:0][DIFF_W-1:0] in_corner_diff_i,
     input logic                                            out_ready_i,
     input pmd_params_t [                       1:0]        params_i,
+    input logic        [1:0][1:0][CFG.BINS-1:0][GAIN_W-1:0] gains_i,  // gain sets per epoch
     input pmd_select_t [                       1:0]        select_i,
     input logic                                            table_write_valid_i,
     input logic [$bits(pmd_table_e)+1+table_addr_width(CFG)+table_data_width(CFG)-1:0] table_write_i,
@@ -26,28 +30,35 @@ module pmd_log_norm_progress_formal
   `include "pmd_payload.svh"
 
   // DESIGN UNDER PROOF
-  corr_pixel_t  in_pixel;
-  table_write_t table_write;
-  logic         in_ready;
-  logic         out_valid;
-  line_pixel_t  out_pixel;
-  logic [SEQ_W-1:0] in_seq;
+  window_pixel_t       in_pixel;
+  gain_set_t     [1:0] gains;
+  table_write_t        table_write;
+  logic                in_ready;
+  logic                out_valid;
+  line_pixel_t         out_pixel;
+  logic [SEQ_W-1:0]    in_seq;
 
   assign table_write = table_write_i;
+  assign gains       = gains_i;
 
   always_comb begin
-    in_pixel         = '0;
-    in_pixel.tag     = {in_seq, in_tag_i};
-    in_pixel.flux    = in_flux_i;
-    in_pixel.starved = in_starved_i;
-    in_pixel.count   = in_count_i;
+    in_pixel             = '0;
+    in_pixel.tag         = {in_seq, in_tag_i};
+    in_pixel.flux        = in_flux_i;
+    in_pixel.correct     = in_correct_i;
+    in_pixel.members     = MEMBER_W'(1);
+    in_pixel.starved     = in_starved_i;
+    in_pixel.count       = in_count_i;
+    in_pixel.edge_diff   = in_edge_diff_i;
+    in_pixel.corner_diff = in_corner_diff_i;
   end
 
   pmd_log_norm #(
-      .CFG          (CFG),
-      .corr_pixel_t (corr_pixel_t),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t),
+      .line_pixel_t  (line_pixel_t),
+      .gain_set_t    (gain_set_t),
+      .table_write_t (table_write_t)
   ) u_log_norm (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -58,10 +69,28 @@ module pmd_log_norm_progress_formal
       .out_ready_i        (out_ready_i),
       .out_data_o         (out_pixel),
       .params_i           (params_i),
+      .gains_i            (gains),
       .select_i           (select_i),
       .table_write_valid_i(table_write_valid_i),
       .table_write_i      (table_write)
   );
+
+  // MODE
+  // The mode is one free value for the whole run, taken in reset. Mode changes between pixels
+  // make the proof too deep for the engine, so they are left to simulation.
+  logic correct_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      correct_q <= in_correct_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (in_correct_i == correct_q);
+    end
+  end
 
   // ENVIRONMENT AND BOUNDS
   pmd_stage_progress_formal #(

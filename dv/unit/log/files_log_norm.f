@@ -1,7 +1,6 @@
 rtl/pmd_pkg.sv
 rtl/pmd_log_table.sv
 rtl/pmd_ram_1p.sv
-rtl/pmd_ram_1r1w.sv
 rtl/pmd_progress_check.sv
 rtl/pmd_log_unit.sv
 rtl/pmd_log_norm.sv

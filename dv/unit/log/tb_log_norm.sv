@@ -17,6 +17,7 @@ module tb_log_norm
     input  logic                                    in_view_last_i,
     input  logic                                    in_epoch_i,
     input  logic [          FLAG_W-1:0]             in_flags_i,
+    input  logic                                    in_bad_i,
     input  logic [          FLUX_W-1:0]             in_flux_i,
     input  logic [        CFG.BINS-1:0]             in_starved_i,
     input  logic [        CFG.BINS-1:0][CORR_W-1:0] in_count_i,
@@ -41,7 +42,6 @@ module tb_log_norm
     // epoch records and table writes
     input logic [                      1:0][FLUX_W-1:0] flux_ref_i,
     input logic [                      1:0]             select_air_i,
-    input logic [                      1:0]             select_bad_i,
     input logic                                         table_write_valid_i,
     input logic [                      2:0]             table_id_i,
     input logic                                         table_copy_i,
@@ -53,32 +53,39 @@ module tb_log_norm
   `include "pmd_payload.svh"
 
   // INPUT PACKING
-  corr_pixel_t        corr_pixel;
-  pmd_params_t  [1:0] params;
-  pmd_select_t  [1:0] select;
-  table_write_t       table_write;
+  // Charge sharing stays off here: every pixel has correct clear and zero differences.
+  window_pixel_t       window_pixel;
+  pmd_params_t   [1:0] params;
+  gain_set_t     [1:0] gains;
+  pmd_select_t   [1:0] select;
+  table_write_t        table_write;
 
   always_comb begin
-    corr_pixel                = '0;
-    corr_pixel.tag.seq        = in_seq_i;
-    corr_pixel.tag.index      = in_index_i;
-    corr_pixel.tag.row_end    = in_row_end_i;
-    corr_pixel.tag.view_first = in_view_first_i;
-    corr_pixel.tag.view_last  = in_view_last_i;
-    corr_pixel.tag.epoch      = in_epoch_i;
-    corr_pixel.tag.flags      = in_flags_i;
-    corr_pixel.flux           = in_flux_i;
-    corr_pixel.starved        = in_starved_i;
-    corr_pixel.count          = in_count_i;
+    window_pixel                = '0;
+    window_pixel.tag.seq        = in_seq_i;
+    window_pixel.tag.index      = in_index_i;
+    window_pixel.tag.row_end    = in_row_end_i;
+    window_pixel.tag.view_first = in_view_first_i;
+    window_pixel.tag.view_last  = in_view_last_i;
+    window_pixel.tag.epoch      = in_epoch_i;
+    window_pixel.tag.bad        = in_bad_i;
+    window_pixel.tag.flags      = in_flags_i;
+    window_pixel.flux           = in_flux_i;
+    window_pixel.correct        = 1'b0;
+    window_pixel.members        = MEMBER_W'(1);
+    window_pixel.starved        = in_starved_i;
+    for (int unsigned b = 0; b < CFG.BINS; b++) begin
+      window_pixel.count[b] = SUM_W'(in_count_i[b]);
+    end
   end
 
   always_comb begin
     params = '0;
+    gains  = '0;
     select = '0;
     for (int unsigned e = 0; e < 2; e++) begin
       params[e].flux_ref = flux_ref_i[e];
       select[e].air      = select_air_i[e];
-      select[e].bad      = select_bad_i[e];
     end
   end
 
@@ -96,41 +103,39 @@ module tb_log_norm
   logic        line_ready;
 
   pmd_log_norm #(
-      .CFG          (CFG),
-      .corr_pixel_t (corr_pixel_t),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t),
+      .line_pixel_t  (line_pixel_t),
+      .gain_set_t    (gain_set_t),
+      .table_write_t (table_write_t)
   ) u_log_norm (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .in_valid_i         (in_valid_i),
       .in_ready_o         (in_ready_o),
-      .in_data_i          (corr_pixel),
+      .in_data_i          (window_pixel),
       .out_valid_o        (line_valid),
       .out_ready_i        (line_ready),
       .out_data_o         (line_pixel),
       .params_i           (params),
+      .gains_i            (gains),
       .select_i           (select),
       .table_write_valid_i(table_write_valid_i),
       .table_write_i      (table_write)
   );
 
   pmd_badpix #(
-      .CFG          (CFG),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
+      .CFG         (CFG),
+      .line_pixel_t(line_pixel_t)
   ) u_badpix (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .in_valid_i         (line_valid),
-      .in_ready_o         (line_ready),
-      .in_data_i          (line_pixel),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_data_o         (clean_pixel),
-      .select_i           (select),
-      .table_write_valid_i(table_write_valid_i),
-      .table_write_i      (table_write)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (line_valid),
+      .in_ready_o (line_ready),
+      .in_data_i  (line_pixel),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (clean_pixel)
   );
 
   // OUTPUT UNPACKING

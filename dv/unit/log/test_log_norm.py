@@ -13,7 +13,6 @@ BINS = 4  # taken from the DUT at reset
 SEQ_W = 4  # taken from the DUT at reset
 VIEW_PIXELS = 40
 TABLE_AIR = 1
-TABLE_BAD = 2
 FLAG_REPLACED = 2
 FLAG_UNREPLACEABLE = 3
 FLAG_PADDED = 5
@@ -98,9 +97,9 @@ async def reset(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     for name in ("in_valid_i", "out_ready_i", "table_write_valid_i", "in_index_i", "in_row_end_i",
-                 "in_view_first_i", "in_view_last_i", "in_epoch_i", "in_flags_i", "in_seq_i", "in_flux_i",
-                 "in_starved_i", "in_count_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i",
-                 "select_air_i", "select_bad_i", "flux_ref_i"):
+                 "in_view_first_i", "in_view_last_i", "in_epoch_i", "in_flags_i", "in_bad_i", "in_seq_i",
+                 "in_flux_i", "in_starved_i", "in_count_i", "table_id_i", "table_copy_i", "table_addr_i",
+                 "table_data_i", "select_air_i", "flux_ref_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk_i)
@@ -119,13 +118,6 @@ async def load_tables(dut, rng, pixels):
             dut.table_copy_i.value = c
             dut.table_addr_i.value = p
             dut.table_data_i.value = sum(v << (16 * b) for b, v in enumerate(air[c][p]))
-        for w in range((pixels + 63) // 64):
-            await FallingEdge(dut.clk_i)
-            dut.table_write_valid_i.value = 1
-            dut.table_id_i.value = TABLE_BAD
-            dut.table_copy_i.value = c
-            dut.table_addr_i.value = w
-            dut.table_data_i.value = sum(bad[c][64 * w + k] << k for k in range(64) if 64 * w + k < pixels)
     await FallingEdge(dut.clk_i)
     dut.table_write_valid_i.value = 0
     return air, bad
@@ -138,6 +130,7 @@ def drive_pixel(dut, view, p):
     dut.in_view_last_i.value = p["view_last"]
     dut.in_epoch_i.value = view["epoch"]
     dut.in_flags_i.value = p["flags"]
+    dut.in_bad_i.value = p["bad"]
     dut.in_seq_i.value = p["seq"]
     dut.in_flux_i.value = view["flux"] if p["view_first"] else 0
     dut.in_starved_i.value = sum(s << b for b, s in enumerate(p["starved"]))
@@ -150,12 +143,14 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
     sel_air = [0, 1]
     sel_bad = [1, 0]
     dut.select_air_i.value = sel_air[0] | (sel_air[1] << 1)
-    dut.select_bad_i.value = sel_bad[0] | (sel_bad[1] << 1)
     flux_ref = [rng.randint(1, 1 << 20), rng.randint(1, (1 << 32) - 1)]
     dut.flux_ref_i.value = flux_ref[0] | (flux_ref[1] << 32)
     air, bad = await load_tables(dut, rng, max_ppv)
 
     views = make_views(rng, views_count, max_ppv)
+    for v in views:
+        for p in v["pixels"]:
+            p["bad"] = bad[sel_bad[v["epoch"]]][p["index"]]
     stream = [(v, p) for v in views for p in v["pixels"]]
     expected_line = []
     expected = []
