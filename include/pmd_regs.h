@@ -5,6 +5,7 @@
 #define PMD_REG_ID                  0x000u
 #define PMD_REG_BUILD0              0x004u
 #define PMD_REG_BUILD1              0x008u
+#define PMD_REG_BUILD2              0x00Cu
 #define PMD_REG_CTRL                0x010u
 #define PMD_REG_STATUS              0x014u
 #define PMD_REG_IRQ_STATUS          0x018u
@@ -18,8 +19,12 @@
 #define PMD_REG_SAT_LEVEL           0x04Cu
 #define PMD_REG_RATE_SHIFT          0x050u
 #define PMD_REG_X_MAX               0x054u
+#define PMD_REG_MODES               0x058u
 #define PMD_REG_OUT_SHIFT(m)        (0x060u + 4u * (unsigned)(m))
 #define PMD_REG_ACTIVE_DEGREE       0x080u
+#define PMD_REG_ACTIVE_MODES        0x084u
+#define PMD_REG_EDGE_GAIN(b)        (0x0A0u + 4u * (unsigned)(b))
+#define PMD_REG_CORNER_GAIN(b)      (0x0C0u + 4u * (unsigned)(b))
 #define PMD_REG_DESC_BASE_LO        0x100u
 #define PMD_REG_DESC_BASE_HI        0x104u
 #define PMD_REG_DESC_COUNT          0x108u
@@ -59,6 +64,10 @@
 #define PMD_BUILD1_GROUPS_SHIFT     16u
 #define PMD_BUILD1_GROUPS_MASK      0xFFFF0000u
 
+/* BUILD2 */
+#define PMD_BUILD2_ROW_MAX_SHIFT    0u
+#define PMD_BUILD2_ROW_MAX_MASK     0x0000FFFFu
+
 /* CTRL */
 #define PMD_CTRL_ENABLE             (1u << 0)
 
@@ -78,7 +87,8 @@
 #define PMD_IRQ_ORPHAN              (1u << 5)
 #define PMD_IRQ_SEQ_GAP             (1u << 6)
 #define PMD_IRQ_FLUX_FAULT          (1u << 7)
-#define PMD_IRQ_ALL                 0x000000FFu
+#define PMD_IRQ_ROW_WIDE            (1u << 8)
+#define PMD_IRQ_ALL                 0x000001FFu
 
 /* View geometry */
 #define PMD_PIXELS_PER_VIEW_MASK    0x0000FFFFu
@@ -95,6 +105,14 @@
 #define PMD_X_MAX_MASK              0x0000FFFFu
 #define PMD_OUT_SHIFT_MASK          0x0000000Fu
 #define PMD_ACTIVE_DEGREE_MASK      0x00000007u
+
+/* MODES and ACTIVE_MODES */
+#define PMD_MODES_CHARGE_SHARING    (1u << 0)
+#define PMD_MODES_MASK              0x00000001u
+
+/* EDGE_GAIN and CORNER_GAIN, signed Q1.15 */
+#define PMD_GAIN_MASK               0x0000FFFFu
+#define PMD_GAIN_FRACTION_BITS      15u
 
 /* Reset values (PIXELS_PER_VIEW resets to PIXELS_MAX of the build) */
 #define PMD_ROW_PIXELS_RESET        64u
@@ -172,5 +190,6 @@
 #define PMD_SUMMARY_FLUX_FAULT      (1u << 3)
 #define PMD_SUMMARY_NEW_CALIBRATION (1u << 4)
 #define PMD_SUMMARY_PIXEL_FLAGS     (1u << 5)
+#define PMD_SUMMARY_ROW_WIDE        (1u << 6)
 
 #endif /* PMD_REGS_H */

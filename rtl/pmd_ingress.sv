@@ -25,6 +25,7 @@ module pmd_ingress
     input  logic [     TIMEOUT_W-1:0] close_timeout_i,
     input  logic                      header_epoch_i,
     input  logic                      header_new_calibration_i,
+    input  logic                      header_charge_sharing_i,
     input  logic                      hold_header_i,
     output logic                      header_accept_o,
     output logic                      view_active_o,
@@ -46,15 +47,14 @@ module pmd_ingress
     output logic ev_gap_o,
     output logic ev_truncated_o,
     output logic ev_overlong_o,
-    output logic ev_flux_fault_o
+    output logic ev_flux_fault_o,
+    output logic ev_row_wide_o
 );
 
   localparam int unsigned PIX_W = pixel_width(CFG);
-  localparam int unsigned SEQ_W = seq_width(CFG);
   localparam int unsigned RECEIVED_W = 16;
   localparam int unsigned HEADER_W = 64;
   localparam bit TWO_BEAT_HEADER = (CFG.BINS < 4);
-  localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'((CFG.LANES << 1) - 1);
 
   // BEAT DECODE
   logic [HEADER_W-1:0] header_word;
@@ -75,6 +75,8 @@ module pmd_ingress
   logic       [    VIEW_W-1:0] view_q;
   logic       [    FLUX_W-1:0] flux_q;
   logic                        epoch_q;
+  logic                        wide_q;  // ROW_PIXELS above ROW_MAX
+  logic                        row_wide_q;  // wide with charge sharing on
   logic       [       PIX_W:0] remaining_q;  // pixels still owed to the view
   logic       [     PIX_W-1:0] index_q;
   logic       [     PIX_W-1:0] column_q;  // pixels left in the row after this one
@@ -85,7 +87,6 @@ module pmd_ingress
   logic                        gap_q;
   logic                        flux_fault_q;
   logic                        new_calibration_q;
-  logic       [     SEQ_W-1:0] seq_q;
   logic       [ TIMEOUT_W-1:0] idle_count_q;
 
   // OUTPUT REGISTER
@@ -122,6 +123,7 @@ module pmd_ingress
   logic                         emit;
   logic                         gap;
   logic                         flux_zero;
+  logic                         wide;
   logic         [TIMEOUT_W-1:0] idle_next;
 
   assign view_full = (remaining_q == '0);
@@ -153,6 +155,7 @@ module pmd_ingress
 
   assign gap = seen_header_q && (beat_view != view_q + 1'b1);
   assign flux_zero = (beat_flux == '0);
+  assign wide = 32'(row_pixels_i) > CFG.ROW_MAX;
 
   // HANDSHAKE
   // Ready stays low without a beat, so that it never depends on TUSER while TVALID is low.
@@ -173,14 +176,15 @@ module pmd_ingress
   assign view_active_o   = view_active_q || header_accept;
 
   // NEXT PIXEL
+  // tag.seq is left 0, because the neighbour unit numbers the pixels at its output.
   always_comb begin
     pix_data_d                = '0;
-    pix_data_d.tag.seq        = seq_q;
     pix_data_d.tag.index      = index_q;
     pix_data_d.tag.row_end    = (column_q == '0) || (remaining_q == 1);
     pix_data_d.tag.view_first = (index_q == '0);
     pix_data_d.tag.view_last  = (remaining_q == 1);
     pix_data_d.tag.epoch      = epoch_q;
+    pix_data_d.tag.wide       = wide_q;
     pix_data_d.tag.flags      = '0;
     pix_data_d.flux           = flux_q;
     if (pad_emit) begin
@@ -219,6 +223,8 @@ module pmd_ingress
       view_q            <= '0;
       flux_q            <= '0;
       epoch_q           <= 1'b0;
+      wide_q            <= 1'b0;
+      row_wide_q        <= 1'b0;
       remaining_q       <= '0;
       index_q           <= '0;
       column_q          <= '0;
@@ -229,7 +235,6 @@ module pmd_ingress
       gap_q             <= 1'b0;
       flux_fault_q      <= 1'b0;
       new_calibration_q <= 1'b0;
-      seq_q             <= '0;
       idle_count_q      <= '0;
     end else begin
       // idle timer
@@ -274,6 +279,8 @@ module pmd_ingress
         seen_header_q     <= 1'b1;
         view_q            <= beat_view;
         epoch_q           <= header_epoch_i;
+        wide_q            <= wide;
+        row_wide_q        <= wide && header_charge_sharing_i;
         remaining_q       <= pixels_per_view_i;
         index_q           <= '0;
         row_last_q        <= PIX_W'(row_pixels_i - 1'b1);
@@ -296,7 +303,6 @@ module pmd_ingress
         remaining_q <= remaining_q - 1'b1;
         index_q     <= index_q + 1'b1;
         column_q    <= (column_q == '0) ? row_last_q : column_q - 1'b1;
-        seq_q       <= (seq_q == SEQ_LAST) ? '0 : seq_q + 1'b1;
       end
 
       // received count
@@ -326,6 +332,7 @@ module pmd_ingress
     rec_d.summary[SUM_SEQ_GAP]         = gap_q;
     rec_d.summary[SUM_FLUX_FAULT]      = flux_fault_q;
     rec_d.summary[SUM_NEW_CALIBRATION] = new_calibration_q;
+    rec_d.summary[SUM_ROW_WIDE]        = row_wide_q;
   end
 
   assign rec_push = close_fire;
@@ -354,6 +361,7 @@ module pmd_ingress
       ev_truncated_o  <= 1'b0;
       ev_overlong_o   <= 1'b0;
       ev_flux_fault_o <= 1'b0;
+      ev_row_wide_o   <= 1'b0;
     end else begin
       ev_view_o <= header_accept;
       ev_orphan_o <= orphan_take;
@@ -363,6 +371,7 @@ module pmd_ingress
       ev_overlong_o <= close_fire && overlong_q;
       ev_flux_fault_o <= (header_accept && !TWO_BEAT_HEADER && flux_zero) ||
           (flux_take && flux_zero) || flux_abort;
+      ev_row_wide_o <= header_accept && wide && header_charge_sharing_i;
     end
   end
 
@@ -390,9 +399,9 @@ module pmd_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) view_open_q |-> column_q <= row_last_q)
   else $error("column counter above the row length");
 
-  seq_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(seq_q) < (CFG.LANES << 1))
-  else $error("sequence number out of range");
+  row_wide_needs_wide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_wide_q |-> wide_q)
+  else $error("ROW_WIDE marked on a view whose rows fit ROW_MAX");
 
   states_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -16,7 +16,6 @@ localparam int unsigned LANE_W = pmd_pkg::clog2_min1(LANES);
 localparam int unsigned BANK_ADDR_W = pmd_pkg::bank_addr_width(CFG);
 localparam int unsigned TABLE_ADDR_W = pmd_pkg::table_addr_width(CFG);
 localparam int unsigned TABLE_DATA_W = pmd_pkg::table_data_width(CFG);
-localparam int unsigned COLUMN_W = pmd_pkg::column_width(CFG);
 
 // PAYLOADS
 typedef struct packed {

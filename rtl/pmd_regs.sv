@@ -2,7 +2,8 @@
 module pmd_regs
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
+    parameter pmd_cfg_t CFG        = PMD_CFG_DEFAULT,
+    parameter type      gain_set_t = logic
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -31,6 +32,7 @@ module pmd_regs
     output logic        [     TIMEOUT_W-1:0]                  close_timeout_o,
     output pmd_params_t                                       staged_params_o,
     output logic        [ CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_o,
+    output gain_set_t                                         staged_gains_o,
     output logic        [              63:0]                  desc_base_o,
     output logic        [               7:0]                  desc_count_o,
     output logic                                              quiesce_o,
@@ -40,6 +42,7 @@ module pmd_regs
     input logic                           calibrated_i,
     input logic                           active_epoch_i,
     input logic            [DEGREE_W-1:0] active_degree_i,
+    input logic            [  MODE_W-1:0] active_modes_i,
     input logic                           view_active_i,
     input logic                           in_flight_i,
     input logic                           hold_header_i,
@@ -57,6 +60,7 @@ module pmd_regs
     input logic ev_orphan_i,
     input logic ev_gap_i,
     input logic ev_flux_fault_i,
+    input logic ev_row_wide_i,
 
     // counters and statistics
     input logic [              5:0][     31:0] counters_i,
@@ -71,6 +75,7 @@ module pmd_regs
 
   // SIZES
   localparam int unsigned MATERIALS = CFG.MATERIALS;
+  localparam int unsigned BINS = CFG.BINS;
   localparam int unsigned PIX_W = pixel_width(CFG);
   localparam int unsigned LENGTH_W = 16;  // PIXELS_PER_VIEW and ROW_PIXELS fields
   localparam int unsigned STRB_W = APB_DATA_W >> 3;
@@ -102,6 +107,8 @@ module pmd_regs
   logic        [ TIMEOUT_W-1:0]                  close_timeout_q;
   pmd_params_t                                   params_q;
   logic        [ MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_q;
+  logic        [      BINS-1:0][     GAIN_W-1:0] edge_gain_q;
+  logic        [      BINS-1:0][     GAIN_W-1:0] corner_gain_q;
   logic        [          63:0]                  desc_base_q;
   logic        [           7:0]                  desc_count_q;
   logic                                          quiesce_q;
@@ -163,6 +170,7 @@ module pmd_regs
         current = {8'(CFG.LANES), 8'(CFG.MAX_DEGREE), 8'(CFG.MATERIALS), 8'(CFG.BINS)};
       end
       REG_BUILD1: current = {16'(CFG.GROUPS), 16'(CFG.PIXELS_MAX)};
+      REG_BUILD2: current = 32'(16'(CFG.ROW_MAX));
       REG_CTRL: begin
         writable = 1'b1;
         current  = 32'(enable_q);
@@ -220,7 +228,12 @@ module pmd_regs
         writable = 1'b1;
         current  = 32'(params_q.x_max);
       end
+      REG_MODES: begin
+        writable = 1'b1;
+        current  = 32'(params_q.modes);
+      end
       REG_ACTIVE_DEGREE: current = 32'(active_degree_i);
+      REG_ACTIVE_MODES: current = 32'(active_modes_i);
       REG_DESC_BASE_LO: begin
         writable = 1'b1;
         current  = desc_base_q[31:0];
@@ -264,6 +277,18 @@ module pmd_regs
           if (address == REG_STAT_MAX + APB_ADDR_W'(m << WORD_SHIFT)) begin
             mapped  = 1'b1;
             current = 32'(signed'(stat_max_i[m]));
+          end
+        end
+        for (int unsigned b = 0; b < BINS; b++) begin
+          if (address == REG_EDGE_GAIN + APB_ADDR_W'(b << WORD_SHIFT)) begin
+            mapped   = 1'b1;
+            writable = 1'b1;
+            current  = 32'(edge_gain_q[b]);
+          end
+          if (address == REG_CORNER_GAIN + APB_ADDR_W'(b << WORD_SHIFT)) begin
+            mapped   = 1'b1;
+            writable = 1'b1;
+            current  = 32'(corner_gain_q[b]);
           end
         end
         for (int unsigned f = 0; f < FLAG_COUNT; f++) begin
@@ -315,6 +340,7 @@ module pmd_regs
       params_q.sat_level  <= SAT_LEVEL_RESET;
       params_q.rate_shift <= RATE_SHIFT_RESET;
       params_q.x_max      <= X_MAX_RESET;
+      params_q.modes      <= '0;
       desc_base_q         <= '0;
       desc_count_q        <= '0;
       quiesce_q           <= 1'b0;
@@ -332,6 +358,7 @@ module pmd_regs
         REG_SAT_LEVEL:          params_q.sat_level <= merged[COUNT_W-1:0];
         REG_RATE_SHIFT:         params_q.rate_shift <= merged[RATE_SHIFT_W-1:0];
         REG_X_MAX:              params_q.x_max <= merged[X_W-1:0];
+        REG_MODES:              params_q.modes <= merged[MODE_W-1:0];
         REG_DESC_BASE_LO:       desc_base_q[31:0] <= merged;
         REG_DESC_BASE_HI:       desc_base_q[63:32] <= merged;
         REG_DESC_COUNT:         desc_count_q <= merged[7:0];
@@ -350,6 +377,25 @@ module pmd_regs
       end
     end
   end
+
+  for (genvar b = 0; b < BINS; b++) begin : g_gains
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        edge_gain_q[b]   <= '0;
+        corner_gain_q[b] <= '0;
+      end else if (write_ok_q) begin
+        if (address == REG_EDGE_GAIN + APB_ADDR_W'(b << WORD_SHIFT)) begin
+          edge_gain_q[b] <= merged[GAIN_W-1:0];
+        end
+        if (address == REG_CORNER_GAIN + APB_ADDR_W'(b << WORD_SHIFT)) begin
+          corner_gain_q[b] <= merged[GAIN_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign staged_gains_o.edge_gain   = edge_gain_q;
+  assign staged_gains_o.corner_gain = corner_gain_q;
 
   // LOAD REQUEST
   // START reads as 0, so the merged bit is set only by a strobed write of 1.
@@ -378,6 +424,7 @@ module pmd_regs
     irq_events[IRQ_ORPHAN]      = ev_orphan_i;
     irq_events[IRQ_SEQ_GAP]     = ev_gap_i;
     irq_events[IRQ_FLUX_FAULT]  = ev_flux_fault_i;
+    irq_events[IRQ_ROW_WIDE]    = ev_row_wide_i;
   end
 
   // IRQ_STATUS is cleared from the strobed write data, not from the merged word.

@@ -83,6 +83,11 @@ module pmd_top
     $fatal(1, "GROUPS %0d is not supported (a power of two from 2 to 256)", CFG.GROUPS);
   end
 
+  if (CFG.ROW_MAX < 4 || CFG.ROW_MAX > CFG.PIXELS_MAX || (CFG.ROW_MAX & (CFG.ROW_MAX - 1)) != 0)
+  begin : g_row_max_unsupported
+    $fatal(1, "ROW_MAX %0d is not supported (a power of two from 4 to PIXELS_MAX)", CFG.ROW_MAX);
+  end
+
   if (ADDR_W > 64) begin : g_addr_unsupported
     $fatal(1, "ADDR_W %0d is not supported (up to 64)", ADDR_W);
   end
@@ -104,6 +109,9 @@ module pmd_top
   logic                                                               corr_valid;
   logic                                                               corr_ready;
   corr_pixel_t                                                        corr_pixel;
+  logic                                                               window_valid;
+  logic                                                               window_ready;
+  window_pixel_t                                                      window_pixel;
   logic                                                               line_valid;
   logic                                                               line_ready;
   line_pixel_t                                                        line_pixel;
@@ -117,6 +125,7 @@ module pmd_top
   logic                                                               header_accept;
   logic                                                               header_epoch;
   logic                                                               header_new_calibration;
+  logic                                                               header_charge_sharing;
   logic                                                               hold_header;
   logic                                                               view_active;
   logic                                                               ev_view;
@@ -126,6 +135,7 @@ module pmd_top
   logic                                                               ev_truncated;
   logic                                                               ev_overlong;
   logic                                                               ev_flux_fault;
+  logic                                                               ev_row_wide;
 
   logic                                                               map_req_valid;
   logic            [     PIX_W-1:0]                                   map_req_index;
@@ -154,6 +164,7 @@ module pmd_top
   pmd_params_t     [           1:0]                                   params;
   pmd_select_t     [           1:0]                                   select;
   logic            [           1:0][  MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
+  gain_set_t       [           1:0]                                   gains;
   logic            [           1:0][     GROUPS-1:0]                  group_mask;
   logic                                                               active_epoch;
   logic                                                               calibrated;
@@ -164,6 +175,7 @@ module pmd_top
   logic            [ TIMEOUT_W-1:0]                                   close_timeout;
   pmd_params_t                                                        staged_params;
   logic            [ MATERIALS-1:0][OUT_SHIFT_W-1:0]                  staged_out_shift;
+  gain_set_t                                                          staged_gains;
   logic            [          63:0]                                   desc_base;
   logic            [           7:0]                                   desc_count;
   logic                                                               quiesce;
@@ -195,6 +207,7 @@ module pmd_top
   logic            [           5:0][           31:0]                  counters;
 
   assign admit = enable & calibrated;
+  assign header_charge_sharing = params[header_epoch].modes[MODE_CHARGE_SHARING];
 
   // INGRESS AND VIEW CHECKER
   pmd_ingress #(
@@ -214,6 +227,7 @@ module pmd_top
       .close_timeout_i         (close_timeout),
       .header_epoch_i          (header_epoch),
       .header_new_calibration_i(header_new_calibration),
+      .header_charge_sharing_i (header_charge_sharing),
       .hold_header_i           (hold_header),
       .header_accept_o         (header_accept),
       .view_active_o           (view_active),
@@ -229,7 +243,8 @@ module pmd_top
       .ev_gap_o                (ev_gap),
       .ev_truncated_o          (ev_truncated),
       .ev_overlong_o           (ev_overlong),
-      .ev_flux_fault_o         (ev_flux_fault)
+      .ev_flux_fault_o         (ev_flux_fault),
+      .ev_row_wide_o           (ev_row_wide)
   );
 
   // COUNT-RATE CORRECTOR
@@ -253,22 +268,45 @@ module pmd_top
       .table_write_i      (table_write)
   );
 
-  // LOG AND NORMALIZATION
-  pmd_log_norm #(
-      .CFG          (CFG),
-      .corr_pixel_t (corr_pixel_t),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
-  ) u_log_norm (
+  // NEIGHBOUR WINDOW
+  pmd_neighbour #(
+      .CFG           (CFG),
+      .corr_pixel_t  (corr_pixel_t),
+      .window_pixel_t(window_pixel_t),
+      .table_write_t (table_write_t)
+  ) u_neighbour (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .in_valid_i         (corr_valid),
       .in_ready_o         (corr_ready),
       .in_data_i          (corr_pixel),
+      .out_valid_o        (window_valid),
+      .out_ready_i        (window_ready),
+      .out_data_o         (window_pixel),
+      .params_i           (params),
+      .select_i           (select),
+      .table_write_valid_i(table_write_valid),
+      .table_write_i      (table_write)
+  );
+
+  // LOG AND NORMALIZATION
+  pmd_log_norm #(
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t),
+      .line_pixel_t  (line_pixel_t),
+      .gain_set_t    (gain_set_t),
+      .table_write_t (table_write_t)
+  ) u_log_norm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (window_valid),
+      .in_ready_o         (window_ready),
+      .in_data_i          (window_pixel),
       .out_valid_o        (line_valid),
       .out_ready_i        (line_ready),
       .out_data_o         (line_pixel),
       .params_i           (params),
+      .gains_i            (gains),
       .select_i           (select),
       .table_write_valid_i(table_write_valid),
       .table_write_i      (table_write)
@@ -276,21 +314,17 @@ module pmd_top
 
   // BAD-PIXEL REPLACER
   pmd_badpix #(
-      .CFG          (CFG),
-      .line_pixel_t (line_pixel_t),
-      .table_write_t(table_write_t)
+      .CFG         (CFG),
+      .line_pixel_t(line_pixel_t)
   ) u_badpix (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .in_valid_i         (line_valid),
-      .in_ready_o         (line_ready),
-      .in_data_i          (line_pixel),
-      .out_valid_o        (clean_valid),
-      .out_ready_i        (clean_ready),
-      .out_data_o         (clean_pixel),
-      .select_i           (select),
-      .table_write_valid_i(table_write_valid),
-      .table_write_i      (table_write)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (line_valid),
+      .in_ready_o (line_ready),
+      .in_data_i  (line_pixel),
+      .out_valid_o(clean_valid),
+      .out_ready_i(clean_ready),
+      .out_data_o (clean_pixel)
   );
 
   // PIXEL DISTRIBUTOR
@@ -430,13 +464,15 @@ module pmd_top
 
   // VIEW SEQUENCER
   pmd_view_seq #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .gain_set_t(gain_set_t)
   ) u_view_seq (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_n),
       .load_request_i          (load_request),
       .staged_params_i         (staged_params),
       .staged_out_shift_i      (staged_out_shift),
+      .staged_gains_i          (staged_gains),
       .load_start_o            (load_start),
       .load_busy_i             (load_busy),
       .load_done_i             (load_done),
@@ -459,6 +495,7 @@ module pmd_top
       .params_o                (params),
       .select_o                (select),
       .out_shift_o             (out_shift),
+      .gains_o                 (gains),
       .group_mask_o            (group_mask),
       .active_epoch_o          (active_epoch),
       .calibrated_o            (calibrated),
@@ -492,7 +529,8 @@ module pmd_top
 
   // REGISTERS
   pmd_regs #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .gain_set_t(gain_set_t)
   ) u_regs (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -512,6 +550,7 @@ module pmd_top
       .close_timeout_o   (close_timeout),
       .staged_params_o   (staged_params),
       .staged_out_shift_o(staged_out_shift),
+      .staged_gains_o    (staged_gains),
       .desc_base_o       (desc_base),
       .desc_count_o      (desc_count),
       .quiesce_o         (quiesce),
@@ -519,6 +558,7 @@ module pmd_top
       .calibrated_i      (calibrated),
       .active_epoch_i    (active_epoch),
       .active_degree_i   (params[active_epoch].degree),
+      .active_modes_i    (params[active_epoch].modes),
       .view_active_i     (view_active),
       .in_flight_i       (in_flight),
       .hold_header_i     (hold_header),
@@ -534,6 +574,7 @@ module pmd_top
       .ev_orphan_i       (ev_orphan),
       .ev_gap_i          (ev_gap),
       .ev_flux_fault_i   (ev_flux_fault),
+      .ev_row_wide_i     (ev_row_wide),
       .counters_i        (counters),
       .stat_view_i       (stat_view),
       .stat_summary_i    (stat_summary),

@@ -2,7 +2,8 @@
 module pmd_view_seq
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t CFG = PMD_CFG_DEFAULT
+    parameter pmd_cfg_t CFG        = PMD_CFG_DEFAULT,
+    parameter type      gain_set_t = logic
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -14,6 +15,7 @@ module pmd_view_seq
     input  logic                                             load_request_i,
     input  pmd_params_t                                      staged_params_i,
     input  logic        [CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
+    input  gain_set_t                                        staged_gains_i,
     output logic                                             load_start_o,
 
     // loader
@@ -46,6 +48,7 @@ module pmd_view_seq
     output pmd_params_t [1:0]                                     params_o,
     output pmd_select_t [1:0]                                     select_o,
     output logic        [1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_o,
+    output gain_set_t   [1:0]                                     gains_o,
     output logic        [1:0][   CFG.GROUPS-1:0]                  group_mask_o,
     output logic                                                  active_epoch_o,
 
@@ -66,6 +69,7 @@ module pmd_view_seq
   pmd_params_t [1:0]                                 params_q;
   pmd_select_t [1:0]                                 select_q;
   logic        [1:0][MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_q;
+  gain_set_t   [1:0]                                 gains_q;
   logic        [1:0][   GROUPS-1:0]                  mask_q;
 
   // CONTROL STATE
@@ -135,11 +139,13 @@ module pmd_view_seq
       params_q    <= '0;
       select_q    <= '0;
       out_shift_q <= '0;
+      gains_q     <= '0;
       mask_q      <= '0;
     end else begin
       if (start) begin
         params_q[shadow]    <= staged_params_i;
         out_shift_q[shadow] <= staged_out_shift_i;
+        gains_q[shadow]     <= staged_gains_i;
       end
       if (commit) begin
         select_q[shadow] <= select_q[epoch_q] ^ load_tables_i;
@@ -187,6 +193,7 @@ module pmd_view_seq
   assign params_o                 = params_q;
   assign select_o                 = select_q;
   assign out_shift_o              = out_shift_q;
+  assign gains_o                  = gains_q;
   assign group_mask_o             = mask_q;
   assign active_epoch_o           = epoch_q;
   assign calibrated_o             = calibrated_q;

@@ -17,6 +17,7 @@ module pmd_ingress_formal
     input logic [       TIMEOUT_W-1:0] close_timeout_i,
     input logic                        header_epoch_i,
     input logic                        header_new_calibration_i,
+    input logic                        header_charge_sharing_i,
     input logic                        hold_header_i,
     input logic                        pix_ready_i,
     input logic                        rec_ready_i
@@ -29,7 +30,6 @@ module pmd_ingress_formal
   localparam int unsigned RECEIVED_W = 16;
   localparam int unsigned HEADER_W = 64;
   localparam bit TWO_BEAT_HEADER = (BINS < 4);
-  localparam logic [SEQ_W-1:0] SEQ_LAST = SEQ_W'((CFG.LANES << 1) - 1);
   localparam logic [PIX_W:0] PIXELS_MAX = (PIX_W + 1)'(CFG.PIXELS_MAX);
 
   // DESIGN UNDER PROOF
@@ -42,7 +42,7 @@ module pmd_ingress_formal
   // status and events are outside this proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic               view_active;
-  logic         [6:0] events;
+  logic         [7:0] events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pmd_ingress #(
@@ -62,6 +62,7 @@ module pmd_ingress_formal
       .close_timeout_i         (close_timeout_i),
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
+      .header_charge_sharing_i (header_charge_sharing_i),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (header_accept),
       .view_active_o           (view_active),
@@ -77,7 +78,8 @@ module pmd_ingress_formal
       .ev_gap_o                (events[3]),
       .ev_truncated_o          (events[4]),
       .ev_overlong_o           (events[5]),
-      .ev_flux_fault_o         (events[6])
+      .ev_flux_fault_o         (events[6]),
+      .ev_row_wide_o           (events[7])
   );
 
   // The record is checked where it enters the record FIFO, because the FIFO lets it leave at any
@@ -139,7 +141,6 @@ module pmd_ingress_formal
   logic         [    VIEW_W-1:0] view_q;
   logic         [    FLUX_W-1:0] flux_q;
   logic                          epoch_q;
-  logic         [     SEQ_W-1:0] seq_q;
   logic         [ TIMEOUT_W-1:0] idle_q;
   logic                          kept_last_q;  // a pixel beat was taken into the view last cycle
   logic         [    DATA_W-1:0] kept_data_q;
@@ -199,7 +200,6 @@ module pmd_ingress_formal
       view_q        <= '0;
       flux_q        <= '0;
       epoch_q       <= 1'b0;
-      seq_q         <= '0;
       idle_q        <= '0;
       kept_last_q   <= 1'b0;
       kept_data_q   <= '0;
@@ -250,7 +250,6 @@ module pmd_ingress_formal
       if (offer) begin
         offered_q  <= offered_q + 1'b1;
         column_q   <= (column_q == row_last_q) ? '0 : column_q + 1'b1;
-        seq_q      <= (seq_q == SEQ_LAST) ? '0 : seq_q + 1'b1;
         pad_seen_q <= pad_seen_q || offer_pad;
       end
 
@@ -330,7 +329,7 @@ module pmd_ingress_formal
         assert (pix_data.tag.row_end == ((column_q == row_last_q) ||
                                          (offered_total == view_pixels_q)));
         assert (pix_data.tag.epoch == epoch_q);
-        assert (pix_data.tag.seq == seq_q);
+        assert (pix_data.tag.seq == '0);
         assert (pix_data.flux == flux_q);
         if (offer_pad) begin
           assert (pad_allowed_q);
@@ -357,7 +356,6 @@ module pmd_ingress_formal
       cover (pixel_taken && !open_q);
       cover (pixel_taken && closing_q);
       cover (offer && !offer_pad && pix_data.tag.row_end && !pix_data.tag.view_last);
-      cover (offer && pix_data.tag.view_first && seq_q == SEQ_LAST);
       cover (pix_stalled_q && pix_data.tag.flags[FLAG_PADDED]);
       cover (rec_stalled_q && u_ingress.u_record_fifo.count_q == 3'd4);
       cover (s_axis_tvalid_i && s_axis_tuser_i && !s_axis_tready && !closing_q && open_q &&
@@ -390,7 +388,6 @@ module pmd_ingress_formal
       assert (offered_total <= view_pixels_q);
       assert (u_ingress.remaining_q == view_pixels_q - offered_total);
       assert (u_ingress.index_q == offered_total[PIX_W-1:0]);
-      assert (u_ingress.seq_q == (!offer ? seq_q : (seq_q == SEQ_LAST) ? '0 : seq_q + 1'b1));
       assert (u_ingress.truncated_q == (pad_total || (closing_q && u_ingress.remaining_q != '0)));
       if (!open_q) begin
         assert (offered_total == view_pixels_q);

@@ -66,6 +66,7 @@ module pmd_view_seq_formal
   logic                                                  hold_header;
   pmd_params_t [1:0]                                     params;
   logic        [1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
+  logic        [1:0]                                     gains;
   logic                                                  in_flight;
   logic                                                  ev_commit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +79,7 @@ module pmd_view_seq_formal
       .load_request_i          (load_request_i),
       .staged_params_i         ('0),
       .staged_out_shift_i      ('0),
+      .staged_gains_i          ('0),
       .load_start_o            (start),
       .load_busy_i             (busy_i),
       .load_done_i             (done_i),
@@ -100,6 +102,7 @@ module pmd_view_seq_formal
       .params_o                (params),
       .select_o                (select),
       .out_shift_o             (out_shift),
+      .gains_o                 (gains),
       .group_mask_o            (group_mask),
       .active_epoch_o          (active_epoch),
       .calibrated_o            (calibrated),

@@ -74,6 +74,7 @@ module tb_ingress
       .close_timeout_i         (close_timeout_i),
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
+      .header_charge_sharing_i (1'b0),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (header_accept_o),
       .view_active_o           (view_active_o),
@@ -89,7 +90,8 @@ module tb_ingress
       .ev_gap_o                (ev_gap_o),
       .ev_truncated_o          (ev_truncated_o),
       .ev_overlong_o           (ev_overlong_o),
-      .ev_flux_fault_o         (ev_flux_fault_o)
+      .ev_flux_fault_o         (ev_flux_fault_o),
+      .ev_row_wide_o           ()
   );
 
   assign pix_seq_o        = pixel.tag.seq;

@@ -9,7 +9,6 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 SEED = int(os.environ.get("PMD_SEED", "20250613"))
 BINS = 4
-LANES = 8
 PIXELS_MAX = 4096
 COUNT_W = 16
 FLAG_PADDED = 5
@@ -20,11 +19,10 @@ SUM_TRUNCATED, SUM_OVERLONG, SUM_SEQ_GAP, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION = 
 
 def configure(dut):
     """Take the build's sizes from the port widths."""
-    global BINS, LANES, PIXELS_MAX
+    global BINS, PIXELS_MAX
     BINS = len(dut.s_axis_tdata) // COUNT_W
-    LANES = (1 << len(dut.pix_seq_o)) // 2
     PIXELS_MAX = 1 << len(dut.pix_index_o)
-    dut._log.info("BINS %d, LANES %d, PIXELS_MAX %d", BINS, LANES, PIXELS_MAX)
+    dut._log.info("BINS %d, PIXELS_MAX %d", BINS, PIXELS_MAX)
 
 
 class IngressModel:
@@ -37,7 +35,6 @@ class IngressModel:
         self.view = None
         self.flux_wait = False
         self.previous = None
-        self.seq = 0
         self.idle = 0
 
     def _emit(self, counts, padded):
@@ -47,11 +44,10 @@ class IngressModel:
         row_end = (index % v["row"]) == v["row"] - 1 or last
         flags = 1 << FLAG_PADDED if padded else 0
         self.pixels.append(
-            dict(seq=self.seq, index=index, row_end=int(row_end), first=int(index == 0),
+            dict(seq=0, index=index, row_end=int(row_end), first=int(index == 0),
                  last=int(last), epoch=v["epoch"], flags=flags, flux=v["flux"],
                  counts=counts)
         )
-        self.seq = (self.seq + 1) % (2 * LANES)
         v["emitted"] += 1
 
     def _close(self):

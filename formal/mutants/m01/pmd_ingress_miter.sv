@@ -17,6 +17,7 @@ module pmd_ingress_miter
     input logic [       TIMEOUT_W-1:0] close_timeout_i,
     input logic                        header_epoch_i,
     input logic                        header_new_calibration_i,
+    input logic                        header_charge_sharing_i,
     input logic                        hold_header_i,
     input logic                        pix_ready_i,
     input logic                        rec_ready_i
@@ -25,7 +26,7 @@ module pmd_ingress_miter
   // SIZES AND PAYLOADS
   `include "pmd_payload.svh"
 
-  localparam int unsigned EVENTS = 7;
+  localparam int unsigned EVENTS = 8;
   localparam int unsigned RECORDS = 4;
 
   // outputs of one copy, in port order
@@ -61,6 +62,7 @@ module pmd_ingress_miter
       .close_timeout_i         (close_timeout_i),
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
+      .header_charge_sharing_i (header_charge_sharing_i),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (gold_out.header_accept),
       .view_active_o           (gold_out.view_active),
@@ -76,7 +78,8 @@ module pmd_ingress_miter
       .ev_gap_o                (gold_out.events[3]),
       .ev_truncated_o          (gold_out.events[4]),
       .ev_overlong_o           (gold_out.events[5]),
-      .ev_flux_fault_o         (gold_out.events[6])
+      .ev_flux_fault_o         (gold_out.events[6]),
+      .ev_row_wide_o           (gold_out.events[7])
   );
 
   pmd_ingress_mutant #(
@@ -96,6 +99,7 @@ module pmd_ingress_miter
       .close_timeout_i         (close_timeout_i),
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
+      .header_charge_sharing_i (header_charge_sharing_i),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (mutant_out.header_accept),
       .view_active_o           (mutant_out.view_active),
@@ -111,7 +115,8 @@ module pmd_ingress_miter
       .ev_gap_o                (mutant_out.events[3]),
       .ev_truncated_o          (mutant_out.events[4]),
       .ev_overlong_o           (mutant_out.events[5]),
-      .ev_flux_fault_o         (mutant_out.events[6])
+      .ev_flux_fault_o         (mutant_out.events[6]),
+      .ev_row_wide_o           (mutant_out.events[7])
   );
 
   // PROPERTIES
@@ -154,7 +159,8 @@ module pmd_ingress_miter
     `PMD_CORRESPOND(gold.gap_q == mutant.gap_q)
     `PMD_CORRESPOND(gold.flux_wait_q || gold.flux_fault_q == mutant.flux_fault_q)
     `PMD_CORRESPOND(gold.new_calibration_q == mutant.new_calibration_q)
-    `PMD_CORRESPOND(gold.seq_q == mutant.seq_q)
+    `PMD_CORRESPOND(gold.wide_q == mutant.wide_q)
+    `PMD_CORRESPOND(gold.row_wide_q == mutant.row_wide_q)
     `PMD_CORRESPOND(gold.idle_count_q == mutant.idle_count_q)
     `PMD_CORRESPOND(gold.pix_valid_q == mutant.pix_valid_q)
     `PMD_CORRESPOND(gold.pix_data_q == mutant.pix_data_q)
