@@ -474,11 +474,13 @@ module pmd_rate_corr
   else $error("rate table write hit the entry being read");
 
   // PROGRESS
+  // Up to four pixels can be inside the stage, so a pixel can meet four output stall runs. The
+  // proof at R = 3 reaches the tighter 3R + 6, which long stalls from the neighbour unit exceed.
   pmd_progress_check #(
       .WAIT_BASE     (PERIOD - 1),
       .WAIT_STALLS   (1),
       .LATENCY_BASE  ((PERIOD << 1) + 4),
-      .LATENCY_STALLS(3)
+      .LATENCY_STALLS(4)
   ) u_progress_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -80,6 +80,10 @@ RAM_SIZE = 1 << 23
 APB_ACCESS_CYCLES = 2
 
 
+# ROW_MAX of the builds that a test takes by its BINS alone (rtl/build_*.f)
+ROW_MAX_OF_BINS = {6: 128}
+
+
 class TestbenchError(AssertionError):
     pass
 
@@ -94,7 +98,7 @@ class Testbench:
         self.log = dut._log
 
         bins = len(dut.s_axis_tdata) // 16
-        self.config = Config(BINS=bins) if config is None else config
+        self.config = Config(BINS=bins, ROW_MAX=ROW_MAX_OF_BINS.get(bins, 64)) if config is None else config
         if self.config.BINS != bins:
             raise TestbenchError(f"s_axis_tdata carries {bins} bins, the build has {self.config.BINS}")
         if len(dut.m_axis_tdata) != self.config.out_width:

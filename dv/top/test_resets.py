@@ -6,7 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 import calibration as cal
 from axi_memory import AxiMemory
 from pmd_model import Config
-from pmd_tb import (ACTIVE_DEGREE, BUILD0, BUILD1, CLOCK_PERIOD_PS,
+from pmd_tb import (ROW_MAX_OF_BINS, ACTIVE_DEGREE, BUILD0, BUILD1, CLOCK_PERIOD_PS,
                     COUNTER_REGISTERS, CTRL, DEGREE, DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT,
                     FLUX_REF, ID, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS, LOAD_CTRL, LOAD_STATUS,
                     OUT_SHIFT, PIXELS_PER_VIEW, RATE_SHIFT, ROW_PIXELS, SAT_LEVEL, STARVE_MIN,
@@ -28,7 +28,7 @@ SAMPLED = RESET_LOW + ("rst_ni", "s_axis_tvalid", "s_axis_tuser", "m_axis_tready
 def build_config(dut):
     """The build under test, told apart by its BINS (every swept build has its own)."""
     bins = len(dut.s_axis_tdata) // 16
-    return {3: LANES4, 5: LANES16}.get(bins, Config(BINS=bins))
+    return {3: LANES4, 5: LANES16}.get(bins, Config(BINS=bins, ROW_MAX=ROW_MAX_OF_BINS.get(bins, 64)))
 
 
 class ResetTestbench(Testbench):

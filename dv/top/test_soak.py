@@ -21,7 +21,7 @@ ERR_LIVE = 7
 ERR_INVALID = 8
 
 LANES4 = Config(BINS=3, LANES=4, MAX_DEGREE=2, PIXELS_MAX=256)
-LANES16 = Config(BINS=5, LANES=16, MAX_DEGREE=4, PIXELS_MAX=16384)
+LANES16 = Config(BINS=5, LANES=16, MAX_DEGREE=4, PIXELS_MAX=16384, ROW_MAX=256)
 
 ACTIONS = ("reload", "reload_pair", "failing", "quiesced", "degree", "enable", "reads", "config",
            "stall", "traffic", "checkpoint", "reset")
@@ -658,12 +658,12 @@ class Soak:
         tb.watch_commits = False
         tb.flush_events()
         events = tb.model.irq_status
-        await tb.write(IRQ_ENABLE, 0xFF)
+        await tb.write(IRQ_ENABLE, 0x1FF)
         await tb.cycles(4)
         if int(tb.dut.irq_o.value) != int(events != 0):
             raise TestbenchError(f"irq_o {int(tb.dut.irq_o.value)} with IRQ_STATUS 0x{events:02x} "
                                  "and every event enabled")
-        await tb.write(IRQ_STATUS, 0xFF)
+        await tb.write(IRQ_STATUS, 0x1FF)
         await tb.cycles(4)
         if int(tb.dut.irq_o.value):
             raise TestbenchError("irq_o high after every IRQ_STATUS bit was cleared")

@@ -5,7 +5,7 @@ from pmd_model import Config
 from pmd_tb import BUILD0, BUILD1, ID, Stream, Testbench
 
 LANES4 = Config(BINS=3, LANES=4, MAX_DEGREE=2, PIXELS_MAX=256)
-LANES16 = Config(BINS=5, LANES=16, MAX_DEGREE=4, PIXELS_MAX=16384)
+LANES16 = Config(BINS=5, LANES=16, MAX_DEGREE=4, PIXELS_MAX=16384, ROW_MAX=256)
 
 
 async def ready(dut, config, seed, degree, ppv=256, groups=2, timeout=2000, max_cycles=400_000):

@@ -26,7 +26,7 @@ def clog2_min1(value):
 class Config:
     """Build sizes from the wrapper's configuration, by the specification's formulas."""
 
-    FIELDS = ("bins", "materials", "max_degree", "lanes", "pixels_max", "groups")
+    FIELDS = ("bins", "materials", "max_degree", "lanes", "pixels_max", "groups", "row_max")
 
     def __init__(self, dut):
         packed = dut.CFG.value.to_unsigned()
