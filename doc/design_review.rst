@@ -7,7 +7,8 @@ they could show. A second reading of the plan added R11 to R15, and the
 protocol model added R16. Each of these was fixed in the plan before the RTL
 was written, and the fix is part of the interface specification. A reading of
 the RTL against the specification before the release added R17, which was
-fixed in the RTL.
+fixed in the RTL. The plan of the later work was reviewed the same way, and
+its cases L1 to L5 enter the table as their features are built.
 
 Tests are named by their ``make test`` run, and a case is reported as the run name
 followed by the test function. The model run is ``model/run.sh`` (``make model``),
@@ -164,3 +165,14 @@ reports every named fault as caught.
      - loader.partner_group_under_traffic,
        macros.partner_group_under_traffic (its line assertion fires on the
        old layout)
+   * - L1
+     - Charge sharing is on in view N and off in view N + 1, by a commit or
+       because view N + 1 has ROW_PIXELS above ROW_MAX. View N's last row is
+       still held in the neighbour unit when view N + 1's first pixel takes
+       the short path, leaves first and is emitted inside view N.
+     - data corruption
+     - Pixels leave the neighbour unit in arrival order. A pixel of a view
+       with the mode off takes the short path only when the unit holds no
+       pixel, and otherwise waits behind the held pixels.
+     - neighbour.mode_change_between_views, neighbour.row_wide,
+       neighbour.last_row_flush, unit.neighbour.mode_changes

@@ -463,7 +463,8 @@ Charge sharing is in effect for a view when CHARGE_SHARING is set in the
 view's epoch and the ROW_PIXELS value sampled at its header is at most
 ROW_MAX. When CHARGE_SHARING is set and ROW_PIXELS is above ROW_MAX, the view
 runs with charge sharing off, its trailer carries ROW_WIDE, and
-IRQ_STATUS.ROW_WIDE is set at the edge after its header is accepted.
+IRQ_STATUS.ROW_WIDE is set at the edge at which a view-number gap of the
+same header would set SEQ_GAP.
 
 The neighbour unit sits between the count-rate correction and the log unit.
 Its behaviour is seen at the ports as follows:
@@ -476,9 +477,10 @@ Its behaviour is seen at the ports as follows:
   pixel of a view (a pad included) reaches the unit, every pixel that it
   still holds for the view is released without waiting for the next view.
 * The first row of the next view is accepted while the last rows of a view
-  are released. With the output not stalled, the input waits only where a
-  new pixel would overwrite a line-buffer entry that a held pixel still
-  needs.
+  are released. With the output not stalled, it waits only where a new
+  pixel would overwrite a line-buffer entry that a held pixel still needs.
+  The second row of the next view, and the last pixel of a next view of one
+  row, wait until every pixel of the view before has been released.
 * A pixel of a view with charge sharing off passes with a short fixed delay
   when the unit holds no pixel. Otherwise it waits behind the held pixels of
   the view before, so a mode change between views never lets a view
