@@ -117,13 +117,6 @@ outcome in the table below.
      - ``end else if (!(!issue_fire && credit_return_i)) begin``
      - unit.horner_lane
      - killed
-   * - M09
-     - log_norm
-     - 85
-     - ``(step >= STEP_FIRST_BIN) ?``
-     - ``(step < STEP_FIRST_BIN) ?``
-     - unit.log_norm
-     - killed
    * - M10
      - coef_store
      - 195
@@ -271,12 +264,19 @@ outcome in the table below.
      - ``(kind != 0) ? 46 : 64``
      - unit.ram_wrappers.macros
      - killed
+   * - M33
+     - ingress
+     - 164
+     - ``admit_i && s_axis_tvalid_i``
+     - ``admit_i || s_axis_tvalid_i``
+     - unit.ingress
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
 
 In all, 23 rows were killed by their first test and 3 by a test added for them, 3 were proved
-equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Two rows left
+equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Three rows left
 the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
@@ -285,6 +285,10 @@ the table:
 * M24 (log_norm, line 202, the air RAM address ``air_write_hit[c] ? air_write_addr :
   next_slot.pixel.index``). Its line is gone since the air entry is read again for every bin.
   M32 was drawn in its place with the seed ``pmd_mutants_2``.
+* M09 (log_norm, line 85, the bin index of the issue step ``(step >= STEP_FIRST_BIN) ?`` to
+  ``(step < STEP_FIRST_BIN) ?``). Its line is gone since the log stage schedules the
+  charge-sharing products. M33 was drawn in its place with the seed ``pmd_mutants_3``, after the
+  neighbour unit joined the script's map of unit tests.
 
 Survivors
 ---------

@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "pmd_ingress": "unit.ingress",
     "pmd_fifo": "unit.ingress",
     "pmd_rate_corr": "unit.rate_corr",
+    "pmd_neighbour": "unit.neighbour",
     "pmd_log_unit": "unit.log_unit",
     "pmd_log_norm": "unit.log_norm",
     "pmd_badpix": "unit.log_norm",

@@ -10,7 +10,7 @@ module pmd_rate_corr_progress_formal
 
     // free choices of the environment
     input logic                                            in_valid_i,
-    input logic        [pixel_width(CFG)+4+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
+    input logic        [pixel_width(CFG)+6+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
     input logic        [                FLUX_W-1:0]        in_flux_i,
     input logic        [              CFG.BINS-1:0][COUNT_W-1:0] in_count_i,
     input logic                                            out_ready_i,
