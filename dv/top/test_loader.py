@@ -5,7 +5,8 @@ from cocotb.triggers import RisingEdge
 import calibration as cal
 from calibration import AIR, COEF, Descriptor
 from pmd_tb import (DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT, LOAD_BUSY, LOAD_CTRL, LOAD_PENDING,
-                    LOAD_START, LOAD_STATUS, STATUS, Stream, Testbench, TestbenchError)
+                    LOAD_START, LOAD_STATUS, STATUS, VIEW_CLOSE_TIMEOUT, Stream, Testbench,
+                    TestbenchError)
 
 ERR_LENGTH = 5
 ERR_LIVE = 7
@@ -63,6 +64,18 @@ async def views_until(tb, stream, predicate, count=256, limit=64):
         while tb.source.count() > count:
             await RisingEdge(tb.dut.clk_i)
     raise TestbenchError("condition not reached while streaming views")
+
+
+async def finish_after_long_timeout(tb, timeout=2000):
+    """Finish a test that held a view open with a long idle timeout.
+
+    The timeout is lowered once every view is complete, because the drain waits out the
+    timeout before its quiet check, and at 100,000 cycles or more that wait is most of the run.
+    """
+    await tb.wait_input_sent()
+    await tb.write(VIEW_CLOSE_TIMEOUT, timeout)
+    tb.view_timeout = timeout
+    await tb.finish()
 
 
 async def reload_under_traffic(tb, stream, second):
@@ -164,7 +177,7 @@ async def test_start_while_commit_pending(dut):
     stream.view(256)
     status = await tb.wait_list_end()
     assert (status >> 8) & 0xF == 0
-    await tb.finish()
+    await finish_after_long_timeout(tb)
 
 
 @cocotb.test()
@@ -223,7 +236,7 @@ async def test_commit_at_last_pixel(dut):
         stream.view(ppv)
         await tb.wait_commit(commits, limit=20_000)
         await tb.wait_list_end()
-    await tb.finish()
+    await finish_after_long_timeout(tb)
 
 
 @cocotb.test()
