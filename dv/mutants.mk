@@ -2,7 +2,7 @@
 # One-line faults from dv/mutants.tsv, each applied to its own copy of the tree under
 # $(BUILD)/mutants and run against the test of its row. Rows listed in MUTANTS_HELD stay out of
 # the mutants target until the tests of their unit pass.
-MUTANTS_JOBS ?= 6
+MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_WALL_LIMIT ?= 600
 MUTANTS_HELD :=
 MUTANT_IDS := $(shell sed -n '2,$$p' dv/mutants.tsv | cut -f1)
