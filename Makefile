@@ -84,6 +84,30 @@ endef
 # Top-level test: name, build, python module in dv/top, test function, simulator options.
 top_test = $(call cocotb_run,$(1),pmd_top,$(call build_sources,$(2)),$(3),$(DV_PYTHONPATH),\.$(4)$$$$,1,$(5))
 
+# RUN LISTS
+# make test runs the CI list, make regression the CI list and the full list. A run is in the CI
+# list unless its name is in FULL_RUNS, which top_test_full adds to, and any other run can join
+# with FULL_RUNS += NAME.
+FULL_RUNS :=
+define top_test_full
+$(call top_test,$(1),$(2),$(3),$(4),$(5))
+FULL_RUNS += $(1)
+endef
+
+# ORDER
+# Runs start in order of their measured cost, longest first, so that make -j does not end on a
+# long run started late. The costs are seconds of one run in dv/run_costs.txt, written by
+# scripts/run_costs.py from the folders of a finished run. A run missing from the table starts
+# ahead of the others, because its cost is unknown.
+RUN_COSTS := dv/run_costs.txt
+costly_first = $(shell sort -k$(1),$(1)nr -k2,2nr $(RUN_COSTS) | awk '!/^\#/ { print $$1 }')
+TEST_ORDER := $(call costly_first,2)
+by_cost = $(filter-out $(addprefix $(2),$(3)),$(1)) $(foreach run,$(3),$(filter $(2)$(run),$(1)))
+
+.PHONY: run-costs
+run-costs:
+	@$(PYTHON) scripts/run_costs.py --table $(RUN_COSTS) --build $(BUILD)
+
 # UNIT TESTS
 # One line a unit test: name, folder, toplevel, file list, python module, simulator options.
 $(eval $(call cocotb_unit,unit.ingress,dv/unit/ingress,tb_ingress,dv/unit/ingress/files_ingress.f,test_ingress,))
@@ -110,12 +134,8 @@ $(eval $(call sv_unit,unit.ram_wrappers.read_x,tb_ram_wrappers,dv/unit/ingress/f
 $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotator_check,formal/rotator/files.f,1,+define+PMD_LANES=$(lanes))))
 
 # TOP-LEVEL TESTS
-include dv/top/tests.mk
-include dv/top/tests_errors.mk
-include dv/top/tests_macros.mk
-include dv/top/tests_resets.mk
-include dv/top/tests_concurrency.mk
-include dv/top/tests_soak.mk
+TOP_TEST_FILES := dv/top/tests.mk $(sort $(wildcard dv/top/tests_*.mk))
+include $(TOP_TEST_FILES)
 
 # A small build whose images start on 4 KB pages with fewer than 16 beats, where the loader once
 # issued full 16-beat bursts. Its defines have no coverage form, so it stays out of dv/top/tests.mk.
@@ -136,8 +156,18 @@ run-pytest:
 	  --junitxml=$(TEST_DIR)/pytest/results.xml $(PYTEST_DIRS) > $(TEST_DIR)/pytest/pytest.log 2>&1; \
 	  echo $$? > $(TEST_DIR)/pytest/exit_status
 
-test: $(RUN_TARGETS)
-	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/summary.txt $(RUNS)
+run_name = $(word 2,$(subst :, ,$(1)))
+CI_RUNS := $(foreach run,$(RUNS),$(if $(filter $(FULL_RUNS),$(call run_name,$(run))),,$(run)))
+CI_RUN_TARGETS := $(filter-out $(addprefix run-,$(FULL_RUNS)),$(RUN_TARGETS))
+
+.PHONY: regression
+test: $(call by_cost,$(CI_RUN_TARGETS),run-,$(TEST_ORDER))
+	@echo "  LIST  CI list, $(words $(CI_RUNS)) runs"
+	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/summary.txt $(CI_RUNS)
+
+regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
+	@echo "  LIST  CI and full lists, $(words $(RUNS)) runs"
+	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
 # FORMAL
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)

@@ -80,22 +80,35 @@ coverage_saved_top_test := $(value top_test)
 coverage_saved_random_state := $(value sim_random_state)
 top_test = $(if $(strip $(5:+verilator+%=)),$(error coverage: no Verilator form of "$(5)" in $(1)))$(call coverage_run,$(1),$(2),$(3),\.$(4)$$$$,$(5))
 sim_random_state = +verilator+rand+reset+2 +verilator+seed+$(1)
-include dv/top/tests.mk
-include dv/top/tests_errors.mk
-include dv/top/tests_resets.mk
-include dv/top/tests_concurrency.mk
-include dv/top/tests_soak.mk
+# The macro runs take extra source files and are left out.
+include $(filter-out dv/top/tests_macros.mk,$(TOP_TEST_FILES))
 $(eval top_test = $(value coverage_saved_top_test))
 $(eval sim_random_state = $(value coverage_saved_random_state))
 
+# LIST
+# By default the CI list is measured, as in CI. COVERAGE_LIST=full measures the CI and full lists
+# together.
+COVERAGE_LIST ?= ci
+ifeq ($(COVERAGE_LIST),full)
+COVERAGE_RUNS := $(COVERAGE_RUN_NAMES)
+COVERAGE_TITLE := coverage of the CI and full lists
+else ifeq ($(COVERAGE_LIST),ci)
+COVERAGE_RUNS := $(filter-out $(FULL_RUNS),$(COVERAGE_RUN_NAMES))
+COVERAGE_TITLE := coverage of the CI list
+else
+$(error COVERAGE_LIST is ci or full, not "$(COVERAGE_LIST)")
+endif
+COVERAGE_ORDER := $(call costly_first,3)
+
 # REPORT
 .PHONY: coverage
-coverage: $(addprefix coverage-run-,$(COVERAGE_RUN_NAMES))
+coverage: $(call by_cost,$(addprefix coverage-run-,$(COVERAGE_RUNS)),coverage-run-,$(COVERAGE_ORDER))
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(COVERAGE_DIR)/tests.txt \
-	  $(foreach run,$(COVERAGE_RUN_NAMES),cocotb:$(run):$(COVERAGE_DIR)/runs/$(run)) \
+	  $(foreach run,$(COVERAGE_RUNS),cocotb:$(run):$(COVERAGE_DIR)/runs/$(run)) \
 	  > /dev/null; echo $$? > $(COVERAGE_DIR)/tests_status
 	@$(PYTHON) scripts/coverage_report.py --tool $(VERILATOR_COVERAGE) --target $(COVERAGE_TARGET) \
+	  --title "$(COVERAGE_TITLE), $(words $(COVERAGE_RUNS)) runs" \
 	  --sources rtl --exclusions $(COVERAGE_EXCLUSIONS) --cover-points $(COVERAGE_POINTS) \
 	  --tests $(COVERAGE_DIR)/tests.txt --tests-status $(COVERAGE_DIR)/tests_status \
 	  --output $(COVERAGE_DIR)/report \
-	  $(foreach run,$(COVERAGE_RUN_NAMES),$(COVERAGE_DIR)/runs/$(run))
+	  $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DIR)/runs/$(run))

@@ -257,6 +257,7 @@ def cover_results(points, expected):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--title", default="coverage")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--sources", default="rtl")
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
@@ -269,7 +270,7 @@ def main():
 
     arguments.output.mkdir(parents=True, exist_ok=True)
     failures = []
-    out = []
+    out = [arguments.title, ""]
     try:
         exclusions = read_exclusions(arguments.exclusions)
         expected = read_cover_points(arguments.cover_points)

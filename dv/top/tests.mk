@@ -1,7 +1,7 @@
 # One line a top-level test: run name, build, python module, test function, simulator options.
-# The LANES 16 runs are the longest, so they come first for make -j.
+# top_test puts a run in the CI list and top_test_full in the full list.
 $(eval $(call top_test,lanes16.views,lanes16,test_sweep,test_lanes16_views,))
-$(eval $(call top_test,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
+$(eval $(call top_test_full,lanes16.degree4,lanes16,test_sweep,test_lanes16_degree4,))
 TOP_DEFAULT_TESTS := registers apb_access_timing first_load_back_to_back input_gaps \
   output_backpressure malformed_views idle_close_short_view idle_timeout_boundary \
   bad_pixel_ends_truncated_view zero_count_bin full_scale_counts bad_pixel_row_ends reset_mid_view \

@@ -12,7 +12,7 @@ $(eval $(call top_test,concurrency.reset_during_apb_write,default,test_concurren
 $(eval $(call top_test,concurrency.apb_outputs_outside_completion,default,test_concurrency,test_apb_outputs_outside_completion,))
 $(eval $(call top_test,concurrency.strobed_start_and_w1c,default,test_concurrency,test_strobed_start_and_w1c,))
 $(eval $(call top_test,bins2.map_groups_readback,bins2,test_loader_edges,test_map_groups_readback,))
-$(eval $(call top_test,lanes16.map_groups_readback,lanes16,test_loader_edges,test_map_groups_readback,))
+$(eval $(call top_test_full,lanes16.map_groups_readback,lanes16,test_loader_edges,test_map_groups_readback,))
 $(eval $(call top_test,loader.quiesce_verify_end_at_header,default,test_loader_edges,test_quiesce_verify_end_at_header,))
 $(eval $(call top_test,loader.live_after_lost,default,test_loader_edges,test_live_after_lost,))
 $(eval $(call top_test,loader.staging_writes_before_first_read,default,test_loader_edges,test_staging_writes_before_first_read,))

@@ -4,19 +4,21 @@
 # here.
 MACRO_READ_X_OPTIONS := +define+PMD_MACROS +define+PMD_MACRO_READ_X $(sort $(wildcard rtl/macros/*.sv))
 
-MACRO_DEFAULT_TESTS := first_load_back_to_back output_backpressure full_scale_counts \
-  bad_pixel_row_ends
+MACRO_DEFAULT_TESTS := full_scale_counts bad_pixel_row_ends
 $(foreach test,$(MACRO_DEFAULT_TESTS),\
   $(eval $(call top_test,macros.$(test),default,test_top,test_$(test),$(MACRO_READ_X_OPTIONS))))
-$(eval $(call top_test,macros.rate_limits,default,test_limits,test_rate_limits,$(MACRO_READ_X_OPTIONS)))
+MACRO_DEFAULT_FULL_TESTS := first_load_back_to_back output_backpressure
+$(foreach test,$(MACRO_DEFAULT_FULL_TESTS),\
+  $(eval $(call top_test_full,macros.$(test),default,test_top,test_$(test),$(MACRO_READ_X_OPTIONS))))
+$(eval $(call top_test_full,macros.rate_limits,default,test_limits,test_rate_limits,$(MACRO_READ_X_OPTIONS)))
 
-MACRO_LOADER_TESTS := second_full_load_under_traffic partner_group_under_traffic \
-  air_reload_under_traffic multigroup_degree3
-$(foreach test,$(MACRO_LOADER_TESTS),\
-  $(eval $(call top_test,macros.$(test),default,test_loader,test_$(test),$(MACRO_READ_X_OPTIONS))))
+$(eval $(call top_test,macros.partner_group_under_traffic,default,test_loader,test_partner_group_under_traffic,$(MACRO_READ_X_OPTIONS)))
+MACRO_LOADER_FULL_TESTS := second_full_load_under_traffic air_reload_under_traffic multigroup_degree3
+$(foreach test,$(MACRO_LOADER_FULL_TESTS),\
+  $(eval $(call top_test_full,macros.$(test),default,test_loader,test_$(test),$(MACRO_READ_X_OPTIONS))))
 
 $(eval $(call top_test,macros.bins2.build_views,bins2,test_builds,test_build_views,$(MACRO_READ_X_OPTIONS)))
-$(eval $(call top_test,macros.bins6.table_bursts_readback,bins6,test_loader,test_table_bursts_readback,$(MACRO_READ_X_OPTIONS)))
+$(eval $(call top_test_full,macros.bins6.table_bursts_readback,bins6,test_loader,test_table_bursts_readback,$(MACRO_READ_X_OPTIONS)))
 $(eval $(call top_test,macros.lanes4.views,lanes4,test_sweep,test_lanes4_views,$(MACRO_READ_X_OPTIONS)))
 
 # units that read the tables, under the same models
