@@ -5,14 +5,19 @@ We measure line and branch coverage of the RTL, and the test plan's cover points
 because the simulator that runs ``make test`` does not report code coverage. ``make coverage``
 builds one Verilator model for each configuration that the top-level tests use (the default build
 and the BINS 2, BINS 6, LANES 4 and LANES 16 builds) with ``dv/top/pmd_cover.sv`` bound into ``pmd_top``. It then
-runs every top-level test of ``dv/top/tests.mk``, ``tests_errors.mk``, ``tests_resets.mk``,
-``tests_concurrency.mk`` and ``tests_soak.mk`` on the model of its build, with the same cocotb
-testbench, test filter and seed as ``make test``, and merges the counts of all runs. The unit
-tests, the ``macros.*`` runs and the ``small.images`` run are not part of the figure, because
-their defines and extra files have no form in the coverage build.
+runs the top-level tests of ``dv/top/tests.mk`` and of every ``dv/top/tests_*.mk`` but
+``tests_macros.mk`` on the model of its build, with the same cocotb testbench, test filter and
+seed as the simulator runs, and merges the counts of all runs. The unit tests, the ``macros.*``
+runs and the ``small.images`` run are not part of the figure, because their defines and extra
+files have no form in the coverage build.
 
-Run it as ``make -j8 coverage`` so that the runs share the machine's cores. The report is written
-to ``build/coverage/report``:
+By default ``make coverage`` measures the CI list, as CI runs it, and the first line of its
+report says so. ``make coverage COVERAGE_LIST=full`` measures the CI list and the full list
+together, as ``make regression`` runs them. The runs start longest first, by the coverage column
+of ``dv/run_costs.txt``.
+
+Run it as ``make -j$(nproc) coverage`` so that the runs share the machine's cores. The report is
+written to ``build/coverage/report``:
 
 * ``summary.txt`` holds the table below, the cover points and the test results,
 * ``uncovered.txt`` lists every missed line and branch with its source text,
@@ -34,8 +39,10 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` over 107 top-level test runs at the default build and the BINS 2,
-BINS 6, LANES 4 and LANES 16 builds.
+Measured by ``make coverage`` over the 97 top-level test runs of the CI list, and by ``make
+coverage COVERAGE_LIST=full`` over all 107 runs, at the default build and the BINS 2, BINS 6,
+LANES 4 and LANES 16 builds. Both give the table below, line for line. The ten runs of the full
+list reach no line, branch or cover point that the CI list misses.
 
 .. list-table::
    :header-rows: 1
@@ -187,8 +194,9 @@ BINS 6, LANES 4 and LANES 16 builds.
      - 887/890
      - 99.7
 
-The run took 7 minutes on 8 cores with all five models rebuilt, on a machine that was shared
-with other jobs.
+With all five models rebuilt, ``make -j2 coverage COVERAGE_LIST=full`` took 19 minutes on two
+cores (``taskset -c 0,1``) of a machine that was shared with other jobs. The time of the CI list
+under ``.ci/run`` is in the README.
 
 Cover points
 ------------
