@@ -114,10 +114,11 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
    * - ``log_norm_progress``
      - pmd_log_norm with pmd_log_unit
      - as ``rate_corr_progress``, with an input wait of at most 2R + 1 cycles (a view's first
-       pixel included) and a latency of at most 4R + 3 cycles
+       pixel included) and a latency of at most 4R + 3 cycles, proved once with charge sharing
+       off and once with it on for every pixel (tasks ``prove_off`` and ``prove_on``)
      - as ``rate_corr_progress``
      - abc pdr, unbounded
-     - 180
+     - 90 and 137
    * - ``badpix_progress``
      - pmd_badpix
      - as ``rate_corr_progress``, with an input wait of at most R cycles and a latency of at
@@ -178,6 +179,13 @@ Limits
   the longest wait before issue that a cover run reached at the proof size is 19 cycles against
   the 126 proved. Credits, not only lanes, can hold a ready pixel even with TREADY high, when
   epochs of different degrees are in flight.
+* The log stage's proof holds the charge-sharing mode fixed for a whole run. A mode change
+  between pixels made the proof run for over 25 minutes without an answer, so mode changes are
+  checked in simulation only (``neighbour.mode_change_between_views`` and the soak runs). Its
+  cover task runs with the mode off, where the bounds are reached. With the mode on they were not
+  reached within the cover depth of 30, so the bounds are looser there.
+* The neighbour unit has no proof yet. Its order, exactly-once delivery and progress are checked
+  by its assertions in simulation.
 * The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
   worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
   They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose

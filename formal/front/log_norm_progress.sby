@@ -1,6 +1,7 @@
 [tasks]
-prove
-cover
+prove_off prove
+prove_on prove
+cover_off cover
 
 [options]
 prove: mode prove
@@ -12,7 +13,9 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 --top pmd_log_norm_progress_formal
+prove_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=0 --top pmd_log_norm_progress_formal
+cover_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=0 --top pmd_log_norm_progress_formal
+prove_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=1 --top pmd_log_norm_progress_formal
 prep -top pmd_log_norm_progress_formal
 
 [files]

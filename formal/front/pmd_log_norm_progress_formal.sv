@@ -3,7 +3,8 @@ module pmd_log_norm_progress_formal
   import pmd_pkg::*;
 #(
     parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
-    parameter int unsigned STALL_MAX = 3
+    parameter int unsigned STALL_MAX = 3,
+    parameter bit          CORRECT   = 1'b0  // the charge-sharing mode of every pixel
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -76,20 +77,10 @@ module pmd_log_norm_progress_formal
   );
 
   // MODE
-  // The mode is one free value for the whole run, taken in reset. Mode changes between pixels
-  // make the proof too deep for the engine, so they are left to simulation.
-  logic correct_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      correct_q <= in_correct_i;
-    end
-  end
-
+  // The mode is fixed for the whole run, and each mode is a task of its own. Mode changes between
+  // pixels make the proof too deep for the engine, so they are left to simulation.
   always_comb begin
-    if (rst_ni) begin
-      assume (in_correct_i == correct_q);
-    end
+    assume (in_correct_i == CORRECT);
   end
 
   // ENVIRONMENT AND BOUNDS
