@@ -19,6 +19,7 @@ from test_resets import (Access, ResetTestbench, check_reset_values, hold_arread
                          quiet_after_reset)
 from test_resets import report as report_resets
 from test_soak import Soak
+from test_throughput import TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, specified_view_cycles
 
 # Gains of bins 0 to 5, of both signs
 EDGE = (0.15, -0.08, 0.1, 0.2, 0.05, -0.12)
@@ -27,8 +28,6 @@ OTHER_EDGE = (-0.1, 0.2, 0.05, -0.05, 0.15, 0.1)
 OTHER_CORNER = (0.08, -0.02, 0.1, 0.0, -0.06, 0.03)
 
 THROUGHPUT_DEGREE = int(os.environ.get("PMD_THROUGHPUT_DEGREE", "3"))
-TARGET_CYCLES_PER_PIXEL = 14
-TARGET_DEGREE = 3
 
 
 # HELPERS
@@ -778,13 +777,6 @@ async def test_soak_lanes16(dut):
 
 
 # THROUGHPUT
-def specified_view_cycles(config, degree, pixels):
-    """Upper bound on the cycles of one view with charge sharing on, where F = 3 * BINS."""
-    front_end = 3 * config.BINS
-    pixel = max(config.rounds(degree), front_end)
-    first_pixel = max(config.rounds(degree), front_end + 2)
-    return (pixels - 1) * pixel + first_pixel
-
 
 @cocotb.test()
 async def test_throughput_charge_sharing(dut):
@@ -817,7 +809,7 @@ async def test_throughput_charge_sharing(dut):
 
     cycles_in = headers[2] - headers[1]
     cycles_out = trailers[1] - trailers[0]
-    limit = specified_view_cycles(config, THROUGHPUT_DEGREE, pixels)
+    limit = specified_view_cycles(config, THROUGHPUT_DEGREE, pixels, front_end=3 * config.BINS)
     requirement = config == Config() and THROUGHPUT_DEGREE == TARGET_DEGREE
     if requirement:
         limit = min(limit, TARGET_CYCLES_PER_PIXEL * pixels)

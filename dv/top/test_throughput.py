@@ -13,9 +13,11 @@ TARGET_CYCLES_PER_PIXEL = 14
 TARGET_DEGREE = 3
 
 
-def specified_view_cycles(config, degree, pixels):
-    """Upper bound on the cycles of one view from the specification's pipeline figures."""
-    front_end = max(config.BINS + 2, 5)
+def specified_view_cycles(config, degree, pixels, front_end=None):
+    """Upper bound on the cycles of one view from the specification's pipeline figures, with the
+    front end's cycles a pixel F of charge sharing off unless given."""
+    if front_end is None:
+        front_end = max(config.BINS + 2, 5)
     pixel = max(config.rounds(degree), front_end)
     first_pixel = max(config.rounds(degree), front_end + 2)
     return (pixels - 1) * pixel + first_pixel
