@@ -776,6 +776,83 @@ async def test_soak_lanes16(dut):
                          max_cycles=2_000_000)
 
 
+# ACCURACY
+@cocotb.test()
+async def test_accuracy_charge_sharing(dut):
+    """Degree 3 with the mode on: outputs within 2 LSB of the float64 polynomial on the same x,
+    where x is the corrected line integral that the model predicts for the beat."""
+    seed = 19
+    degree = 3
+    tb = NeighbourTestbench(dut, seed=seed, config=build_config(dut))
+    await tb.start()
+    config = tb.config
+    edge, corner = gains(config)
+    calibration = cal.make(config, seed, degree=degree, groups=1, bad=set())
+    out_shift = calibration.params()["out_shift"]
+    await tb.configure(pixels_per_view=256, row_pixels=16, timeout=2000)
+    await tb.calibrate(calibration, sharing_params(calibration, True, edge, corner))
+    stream = Stream(tb, calibration, seed)
+
+    predicted = []
+    account = tb.model._account
+
+    def record(beat):
+        predicted.append(beat.info)
+        account(beat)
+
+    tb.model._account = record
+
+    # deep line integrals (counts of a few) and starved bins beside a textured field
+    rng = np.random.default_rng(seed)
+    views = []
+    for _ in range(3):
+        pixels = textured(rng, 256, config.BINS, 1000, 20000)
+        for p in range(256):
+            if p % 5 == 1:
+                pixels[p] = [int(c) for c in rng.integers(3, 12, size=config.BINS)]
+            elif p % 7 == 2:
+                pixels[p][p % config.BINS] = 0
+        views.append(pixels)
+        stream.view(256, pixels=pixels)
+    await tb.finish()
+
+    beats = [tdata for tdata, tlast in tb.output_log if not tlast]
+    infos = [info for info in predicted if info.get("kind") == "pixel"]
+    assert len(beats) == len(infos) == 3 * 256
+    worst, checked, skipped, deep, moved = 0.0, 0, 0, 0, 0
+    for index, (tdata, info) in enumerate(zip(beats, infos)):
+        p = index % 256
+        x = info["x"]
+        plain = cal.pmd_cal.generate.front_end([views[index // 256][p]], calibration.air[p],
+                                               calibration.rate, calibration.rate_shift,
+                                               stream.flux_ref, calibration.flux_ref)[0]
+        moved += int(list(x) != list(plain))
+        flags = (tdata >> (16 * config.MATERIALS)) & 0xFF
+        if flags & 0x10:  # RANGE: a saturation inside the polynomial voids the bound
+            skipped += 1
+            continue
+        reference = cal.pmd_cal.material_reference(config, degree, calibration.coefficients[calibration.groups[p]],
+                                                   x, out_shift)
+        deep += int(max(x) >= 0x8000)
+        for m in range(config.MATERIALS):
+            value = (tdata >> (16 * m)) & 0xFFFF
+            value -= (value & 0x8000) << 1
+            if abs(reference[m]) > 32767:
+                continue
+            worst = max(worst, abs(value - reference[m]))
+            checked += 1
+    tb.log.info("charge sharing, degree %d: worst material error %.3f LSB over %d outputs (%d pixels "
+                "with x >= 8.0, %d corrected, %d with RANGE left out)", degree, worst, checked, deep,
+                moved, skipped)
+    record_dir = os.environ.get("PMD_RUN_DIR")
+    if record_dir:
+        with open(os.path.join(record_dir, "accuracy.txt"), "w") as handle:
+            handle.write(f"degree {degree} charge_sharing 1 worst_lsb {worst:.3f} outputs {checked}\n")
+    assert checked > 0 and deep > 0
+    assert moved > 256, f"only {moved} pixels changed by the correction"
+    assert worst < 2.0, f"material error {worst:.3f} LSB at degree {degree} with charge sharing"
+
+
 # THROUGHPUT
 
 @cocotb.test()

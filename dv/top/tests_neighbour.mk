@@ -2,7 +2,7 @@
 # function, simulator options.
 NEIGHBOUR_TESTS := flat_field object_edge hot_column sharpening frame_edges view_shapes bad_neighbours \
   truncated_tail last_row_flush mode_change_between_views row_wide commit_at_last_pixel \
-  reset_rows_held
+  reset_rows_held accuracy_charge_sharing
 $(foreach test,$(NEIGHBOUR_TESTS),$(eval $(call top_test,neighbour.$(test),default,test_neighbour,test_$(test),)))
 
 $(eval $(call top_test,throughput.charge_sharing,default,test_neighbour,test_throughput_charge_sharing,))
