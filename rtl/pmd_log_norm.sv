@@ -49,11 +49,11 @@ module pmd_log_norm
   localparam logic [STEP_W-1:0] STEP_LAST_BIN = STEP_W'(BINS + 1);
   localparam logic [STEP_W-1:0] STEP_LAST_PRODUCT = STEP_W'(2 * BINS + 1);
   localparam logic [ROUND_SHIFT-1:0] ROUND_HALF = ROUND_SHIFT'(1 << (ROUND_SHIFT - 1));
-  localparam logic [GAIN_SHIFT-1:0] GAIN_HALF = GAIN_SHIFT'(1 << (GAIN_SHIFT - 1));
+  localparam logic [GAIN_FRACTION_W-1:0] GAIN_HALF = GAIN_FRACTION_W'(1 << (GAIN_FRACTION_W - 1));
   localparam logic [X_W-1:0] X_FULL = '1;
-  localparam logic [SUM_W-1:0] SHARE_FULL = '1;
+  localparam logic [WINDOW_COUNT_W-1:0] SHARE_FULL = '1;
 
-  if (SHARE_W < SUM_W + GAIN_SHIFT + 2) begin : g_share_narrow
+  if (SHARE_W < WINDOW_COUNT_W + GAIN_FRACTION_W + 2) begin : g_share_narrow
     $fatal(1, "charge-sharing sum narrower than the scaled count");
   end
 
@@ -69,13 +69,13 @@ module pmd_log_norm
   } slot_kind_e;
 
   typedef struct packed {
-    slot_kind_e       kind;
-    logic [BIN_W-1:0] bin;
-    logic             starved;
-    logic             empty;    // t = 0 on a corrected bin
-    logic             norm;     // flux-norm register of the view
-    logic [SUM_W-1:0] count;    // m of the bin, read when the edge product leaves
-    pixel_tag_t       pixel;
+    slot_kind_e                kind;
+    logic [BIN_W-1:0]          bin;
+    logic                      starved;
+    logic                      empty;    // t = 0 on a corrected bin
+    logic                      norm;     // flux-norm register of the view
+    logic [WINDOW_COUNT_W-1:0] count;    // m of the bin, read when the edge product leaves
+    pixel_tag_t                pixel;
   } slot_t;
 
   logic                        advance;
@@ -187,10 +187,10 @@ module pmd_log_norm
   // CHARGE-SHARING SUM
   // The edge product starts the sum at (m << 15) + 2^14, and the corner product completes
   // t = usat22(sum >> 15), which enters the log datapath in place of an issue.
-  logic signed [SHARE_W-1:0] share_sum_q;
-  logic signed [SHARE_W-1:0] share_total;
-  logic        [  SUM_W-1:0] share_level;
-  slot_t                     reentry_slot;
+  logic signed [       SHARE_W-1:0] share_sum_q;
+  logic signed [       SHARE_W-1:0] share_total;
+  logic        [WINDOW_COUNT_W-1:0] share_level;
+  slot_t                            reentry_slot;
 
   always_ff @(posedge clk_i) begin
     if (advance && next_valid && next_slot.kind == SLOT_EDGE) begin
@@ -203,10 +203,10 @@ module pmd_log_norm
   always_comb begin
     if (share_total[SHARE_W-1]) begin
       share_level = '0;
-    end else if (share_total[SHARE_W-2:GAIN_SHIFT+SUM_W] != '0) begin
+    end else if (share_total[SHARE_W-2:GAIN_FRACTION_W+WINDOW_COUNT_W] != '0) begin
       share_level = SHARE_FULL;
     end else begin
-      share_level = share_total[GAIN_SHIFT+:SUM_W];
+      share_level = share_total[GAIN_FRACTION_W+:WINDOW_COUNT_W];
     end
   end
 

@@ -549,7 +549,7 @@ module pmd_neighbour
       edge_sum = four_sum(left_q.middle, right_q.middle, centre_q.top, centre_q.bottom, b, own);
       corner_sum = four_sum(left_q.top, left_q.bottom, right_q.top, right_q.bottom, b, own);
       own_sum = {own, 2'b00};
-      result_d.count[b] = SUM_W'(own);
+      result_d.count[b] = WINDOW_COUNT_W'(own);
       if (!centre_replaced) begin
         result_d.edge_diff[b]   = DIFF_W'(edge_sum) - DIFF_W'(own_sum);
         result_d.corner_diff[b] = DIFF_W'(corner_sum) - DIFF_W'(own_sum);
@@ -621,7 +621,7 @@ module pmd_neighbour
     bypass_d.members = MEMBER_W'(1);
     bypass_d.starved = look_q.starved;
     for (int unsigned b = 0; b < BINS; b++) begin
-      bypass_d.count[b] = SUM_W'(look_q.count[b]);
+      bypass_d.count[b] = WINDOW_COUNT_W'(look_q.count[b]);
     end
   end
 

@@ -45,14 +45,14 @@ typedef struct packed {
 
 // The widths hold the sums over a 2x2 block, and members is 1 for a single pixel.
 typedef struct packed {
-  tag_t                                   tag;
-  logic [pmd_pkg::FLUX_W-1:0]             flux;
-  logic                                   correct;  // apply the charge-sharing products
-  logic [pmd_pkg::MEMBER_W-1:0]           members;
-  logic [BINS-1:0]                        starved;
-  logic [BINS-1:0][pmd_pkg::SUM_W-1:0]    count;
-  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]   edge_diff;
-  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]   corner_diff;
+  tag_t                                        tag;
+  logic [pmd_pkg::FLUX_W-1:0]                  flux;
+  logic                                        correct;  // apply the charge-sharing products
+  logic [pmd_pkg::MEMBER_W-1:0]                members;
+  logic [BINS-1:0]                             starved;
+  logic [BINS-1:0][pmd_pkg::WINDOW_COUNT_W-1:0] count;
+  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]        edge_diff;
+  logic [BINS-1:0][pmd_pkg::DIFF_W-1:0]        corner_diff;
 } window_pixel_t;
 
 typedef struct packed {

@@ -68,11 +68,11 @@ package pmd_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned COEF_LATENCY = 3;  // lane request to coefficient at the lane
   localparam int unsigned MAP_LATENCY = 2;  // group-map request to group
-  localparam int unsigned SUM_W = 22;  // count, or the sum of a block's counts
+  localparam int unsigned WINDOW_COUNT_W = 22;  // count, or the sum of a block's counts
   localparam int unsigned DIFF_W = 25;  // signed neighbour difference, or a block's sum of them
   localparam int unsigned MEMBER_W = 3;  // good members of a block, 0 to 4
   localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
-  localparam int unsigned GAIN_SHIFT = 15;
+  localparam int unsigned GAIN_FRACTION_W = 15;
   localparam int unsigned MODE_W = 1;
 
   // DERIVED SIZES

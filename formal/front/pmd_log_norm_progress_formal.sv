@@ -15,7 +15,7 @@ module pmd_log_norm_progress_formal
     input logic        [                FLUX_W-1:0]        in_flux_i,
     input logic                                            in_correct_i,
     input logic        [              CFG.BINS-1:0]        in_starved_i,
-    input logic        [              CFG.BINS-1:0][SUM_W-1:0] in_count_i,
+    input logic        [              CFG.BINS-1:0][WINDOW_COUNT_W-1:0] in_count_i,
     input logic        [              CFG.BINS-1:0][DIFF_W-1:0] in_edge_diff_i,
     input logic        [              CFG.BINS-1:0][DIFF_W-1:0] in_corner_diff_i,
     input logic                                            out_ready_i,

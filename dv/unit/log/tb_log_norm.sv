@@ -75,7 +75,7 @@ module tb_log_norm
     window_pixel.members        = MEMBER_W'(1);
     window_pixel.starved        = in_starved_i;
     for (int unsigned b = 0; b < CFG.BINS; b++) begin
-      window_pixel.count[b] = SUM_W'(in_count_i[b]);
+      window_pixel.count[b] = WINDOW_COUNT_W'(in_count_i[b]);
     end
   end
 

@@ -47,7 +47,7 @@ module tb_neighbour
     output logic                                    out_correct_o,
     output logic [        MEMBER_W-1:0]             out_members_o,
     output logic [        CFG.BINS-1:0]             out_starved_o,
-    output logic [        CFG.BINS-1:0][ SUM_W-1:0] out_count_o,
+    output logic [        CFG.BINS-1:0][ WINDOW_COUNT_W-1:0] out_count_o,
     output logic [        CFG.BINS-1:0][DIFF_W-1:0] out_edge_diff_o,
     output logic [        CFG.BINS-1:0][DIFF_W-1:0] out_corner_diff_o,
 
