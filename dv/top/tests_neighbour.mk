@@ -9,8 +9,8 @@ $(eval $(call top_test,throughput.charge_sharing,default,test_neighbour,test_thr
 $(eval $(call top_test,throughput.charge_sharing.bins2,bins2,test_neighbour,test_throughput_charge_sharing,))
 
 # Soak runs with the mode on, on the builds of BINS 2 and 6, on the LANES 16 build (ROW_MAX 256)
-# and on the default build
-$(eval $(call top_test,soak.neighbour.lanes16,lanes16,test_neighbour,test_soak_lanes16,))
+# and on the default build. The LANES 16 soak is the longest run of all and is in the full list.
+$(eval $(call top_test_full,soak.neighbour.lanes16,lanes16,test_neighbour,test_soak_lanes16,))
 $(eval $(call top_test,soak.neighbour.default,default,test_neighbour,test_soak_default,))
 $(eval $(call top_test,soak.neighbour.bins2,bins2,test_neighbour,test_soak_bins2,))
 $(eval $(call top_test,soak.neighbour.bins6,bins6,test_neighbour,test_soak_bins6,))
