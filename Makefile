@@ -176,14 +176,19 @@ regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
 # FORMAL
+# Proofs under formal/*/long/ take longer than CI allows and run only by name or with formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
 FORMAL_JOBS := $(basename $(notdir $(FORMAL_FILES)))
-formal_file = $(filter %/$(1).sby,$(FORMAL_FILES))
-.PHONY: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
+FORMAL_LONG_JOBS := $(basename $(notdir $(FORMAL_LONG_FILES)))
+formal_file = $(filter %/$(1).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
+.PHONY: formal-long $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS))
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
 
-$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))
+
+$(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "  PROVE $*"
 	@sby -f --prefix $(BUILD)/formal/$* $(call formal_file,$*) > $(BUILD)/formal/$*.log 2>&1 \

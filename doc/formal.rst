@@ -127,6 +127,25 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - as ``rate_corr_progress``
      - abc pdr, unbounded
      - 10
+   * - ``neighbour_bounded`` (bmc, cover)
+     - pmd_neighbour
+     - the i-th pixel out is the i-th pixel in (index, row end, view first and last, epoch,
+       flags and starved bits of a watched pixel), no pixel leaves that has not entered, at most
+       3 x ROW_MAX + 6 pixels are inside, and every line-buffer and payload read finds an entry
+       that the reading view wrote. The cover task reaches 2 x ROW_MAX pixels inside, a flush
+       read while the next view enters, and a watched pixel released after its window is full.
+     - ROW_MAX 4, BINS 2, LANES 4, PIXELS_MAX 256, R = 3
+     - abc bmc3, depth 15 (bounded); cover smtbmc, depth 20
+     - 35
+   * - ``neighbour_unbounded`` (reads, order, progress), outside CI
+     - pmd_neighbour
+     - the rules of ``neighbour_bounded``, and with the output stalled at most R cycles in a row,
+       an input waits at most 4 x ROW_MAX + 12 + (2 x ROW_MAX + 4) x R cycles (64 at the proof
+       size) and a pixel leaves at most 8 x ROW_MAX + 16 + 4 x ROW_MAX x R cycles (96) after it
+       is due
+     - as ``neighbour_bounded``
+     - abc pdr, unbounded
+     - no answer, stopped after 630 s
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -165,6 +184,14 @@ the specification places on the environment or that the register file enforces.
 * The front-end progress proofs hold reset only in the first cycle. The input holds a pixel
   and its tag until the handshake, and the output may be stalled for at most R = 3 cycles in a
   row. Table writes and pixel data are free.
+* The neighbour proofs draw every view's ROW_PIXELS (1 to ROW_MAX), length, epoch, wide bit and
+  flux with its first pixel. The index steps by one within a view, ROW_END follows from
+  ROW_PIXELS and is set on the last pixel, and a view ends by PIXELS_MAX at the latest. A wide
+  view's row ends are free. The charge-sharing mode of an epoch holds while a view of that
+  epoch is open and while any of its pixels is inside. Flags, starved bits, counts, the BAD
+  select and table writes are free. A pixel with charge sharing is due at the handshake of pixel
+  p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and any other pixel at
+  its own handshake.
 * The ``progress`` proof holds TREADY high and assumes that the record of a view is present once
   a later pixel has reached the distributor, because the next header has closed the view by
   then.
@@ -184,8 +211,17 @@ Limits
   checked in simulation only (``neighbour.mode_change_between_views`` and the soak runs). Its
   cover task runs with the mode off, where the bounds are reached. With the mode on they were not
   reached within the cover depth of 30, so the bounds are looser there.
-* The neighbour unit has no proof yet. Its order, exactly-once delivery and progress are checked
-  by its assertions in simulation.
+* The neighbour unit's order, exactly-once delivery and line-buffer reads are proved in CI only
+  for the first 15 cycles after reset. The cover task first reaches 2 x ROW_MAX pixels inside at
+  step 15 and a flush read while the next view enters at step 16, so neither case lies inside
+  the bounded proof. The unbounded proofs and the progress bounds are the tasks of
+  ``neighbour_unbounded``, which ``make formal`` leaves out and ``make formal-long`` runs. None
+  of its three tasks gave an answer in 630 s on one core each, and an earlier run of the reads
+  task alone gave none in 30 min, so the unit's progress is not proved. In
+  simulation the assertions ``input_wait_bounded_stalls`` and ``latency_after_due`` check the
+  same bounds against the longest output stall seen. The bounds were chosen from the unit's
+  structure, not fitted to reached cases, and their formulas in ROW_MAX and R are not proved at
+  any other size.
 * The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
   worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
   They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose

@@ -810,6 +810,118 @@ module pmd_neighbour
       .exempt_i   (neighbour_wait)
   );
 
+  // ARRIVAL ORDER
+  // Every pixel taken is kept until it leaves, with the cycle in which it became due: its own
+  // handshake without charge sharing, and otherwise the handshake of pixel p + ROW_PIXELS + 1 or
+  // of the view's last pixel, whichever comes first. The bounds are those of the formal harness,
+  // whose proof runs at ROW_MAX 4 and R = 3 only.
+  localparam int unsigned ARRIVAL_DEPTH = (ROW_MAX << 2) + 8;
+  localparam int unsigned DUE_WAIT_BASE = (ROW_MAX << 2) + 12;
+  localparam int unsigned DUE_WAIT_STALLS = (ROW_MAX << 1) + 4;
+  localparam int unsigned DUE_LATENCY_BASE = (ROW_MAX << 3) + 16;
+  localparam int unsigned DUE_LATENCY_STALLS = ROW_MAX << 2;
+
+  corr_pixel_t arrival_q       [ARRIVAL_DEPTH];
+  logic        arrival_due_q   [ARRIVAL_DEPTH];
+  int unsigned arrival_cycle_q [ARRIVAL_DEPTH];  // cycle in which it became due
+  int unsigned arrived_q;
+  int unsigned departed_q;
+  int unsigned cycle_q;
+  int unsigned row_pixels_q;  // ROW_PIXELS of the input view, 0 until its first row has ended
+  int unsigned row_pixels;
+  int unsigned stall_run_q;
+  int unsigned stall_max_q;
+  int unsigned stall_seen;
+  int unsigned wait_run_q;
+  logic        in_correct;
+  // The check compares the tag and starved bits only, as the proof does.
+  // verilator lint_off UNUSEDSIGNAL
+  corr_pixel_t departing;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign in_correct = params_i[in_data_i.tag.epoch].modes[MODE_CHARGE_SHARING] &&
+      !in_data_i.tag.wide;
+  assign row_pixels = in_data_i.tag.view_first ? 0 : row_pixels_q;
+  assign departing = arrival_q[departed_q%ARRIVAL_DEPTH];
+  assign stall_seen = (out_valid_o && !out_ready_i && stall_run_q >= stall_max_q) ?
+      stall_run_q + 1 : stall_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q    <= 0;
+      departed_q   <= 0;
+      cycle_q      <= 0;
+      row_pixels_q <= 0;
+      stall_run_q  <= 0;
+      stall_max_q  <= 0;
+      wait_run_q   <= 0;
+    end else begin
+      cycle_q     <= cycle_q + 1;
+      stall_run_q <= (out_valid_o && !out_ready_i) ? stall_run_q + 1 : 0;
+      stall_max_q <= stall_seen;
+      wait_run_q  <= (in_valid_i && !in_ready_o) ? wait_run_q + 1 : 0;
+
+      if (handshake) begin
+        arrived_q <= arrived_q + 1;
+        arrival_q[arrived_q%ARRIVAL_DEPTH] <= in_data_i;
+        arrival_due_q[arrived_q%ARRIVAL_DEPTH] <= !in_correct || in_data_i.tag.view_last;
+        arrival_cycle_q[arrived_q%ARRIVAL_DEPTH] <= cycle_q;
+        if (in_data_i.tag.row_end && row_pixels == 0) begin
+          row_pixels_q <= int'(in_data_i.tag.index) + 1;
+        end else if (in_data_i.tag.view_first) begin
+          row_pixels_q <= 0;
+        end
+
+        // pixels made due by this one, all of its own view
+        for (int unsigned n = departed_q; n < arrived_q; n++) begin
+          if (!arrival_due_q[n%ARRIVAL_DEPTH] && (in_data_i.tag.view_last || (row_pixels != 0 &&
+              int'(in_data_i.tag.index) - int'(arrival_q[n%ARRIVAL_DEPTH].tag.index) ==
+              row_pixels + 1))) begin
+            arrival_due_q[n%ARRIVAL_DEPTH]   <= 1'b1;
+            arrival_cycle_q[n%ARRIVAL_DEPTH] <= cycle_q;
+          end
+        end
+      end
+
+      if (out_take) begin
+        departed_q <= departed_q + 1;
+      end
+    end
+  end
+
+  arrivals_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake |-> arrived_q - departed_q < ARRIVAL_DEPTH)
+  else $error("more pixels inside the unit than the order check tracks");
+
+  output_had_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_take |-> departed_q != arrived_q)
+  else $error("a pixel left that never entered");
+
+  output_is_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take |-> out_data_o.tag.index == departing.tag.index &&
+      out_data_o.tag.row_end == departing.tag.row_end &&
+      out_data_o.tag.view_first == departing.tag.view_first &&
+      out_data_o.tag.view_last == departing.tag.view_last &&
+      out_data_o.tag.epoch == departing.tag.epoch &&
+      out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved)
+  else $error("output %0d is not input %0d (pixel %0d)", departed_q, departed_q,
+              departing.tag.index);
+
+  input_wait_bounded_stalls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |-> wait_run_q < DUE_WAIT_BASE + DUE_WAIT_STALLS * stall_seen)
+  else $error("input held for %0d cycles with output stalls of %0d", wait_run_q + 1, stall_seen);
+
+  latency_after_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && arrival_due_q[departed_q%ARRIVAL_DEPTH] |->
+      cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH] <=
+      DUE_LATENCY_BASE + DUE_LATENCY_STALLS * stall_seen)
+  else $error("pixel %0d left %0d cycles after it was due", departing.tag.index,
+              cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH]);
+
 `endif
 
 endmodule
