@@ -911,14 +911,14 @@ module pmd_neighbour
 
   input_wait_bounded_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o |-> wait_run_q < DUE_WAIT_BASE + DUE_WAIT_STALLS * stall_seen)
+      in_valid_i && !in_ready_o |-> wait_run_q < DUE_WAIT_BASE + 32'(times(DUE_WAIT_STALLS, stall_seen)))
   else $error("input held for %0d cycles with output stalls of %0d", wait_run_q + 1, stall_seen);
 
   latency_after_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_take && arrival_due_q[departed_q%ARRIVAL_DEPTH] |->
       cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH] <=
-      DUE_LATENCY_BASE + DUE_LATENCY_STALLS * stall_seen)
+      DUE_LATENCY_BASE + 32'(times(DUE_LATENCY_STALLS, stall_seen)))
   else $error("pixel %0d left %0d cycles after it was due", departing.tag.index,
               cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH]);
 
