@@ -43,44 +43,53 @@ proc place_column { names left orientation bottom pitch } {
 }
 
 # COLUMNS
-# Both macros have their pins on one edge. The register files are mirrored (MY) so that their
-# pins face right, and the RAMs keep R0 with their pins to the left. A register-file column and
-# a RAM column face each other across one channel of cells, and each pair stands back to back
-# with the next, so that every channel serves two rows of pins.
+# Every macro has its pins on one edge. The register files are mirrored (MY) so that their pins
+# face right, and the RAMs keep R0 with their pins to the left. A register-file column and a RAM
+# column face each other across one channel of cells, and each pair stands back to back with the
+# next, so that every channel serves two rows of pins.
+set register_masters {fakeregfile_128x64}
+set ram_masters {fakeram_256x64 fakeram7_256x32}
 set kinds {}
-foreach {master orientation} {fakeregfile_128x64 MY fakeram_256x64 R0} {
+set register_columns {}
+set ram_columns {}
+foreach master [concat $register_masters $ram_masters] {
   set names [macro_names $master]
+  if { [llength $names] == 0 } {
+    continue
+  }
+  set orientation [expr { $master in $register_masters ? "MY" : "R0" }]
   lassign [master_size $master] width height
   set per_column [expr { int(floor(($core_top - $core_bottom + $gap) / ($height + $gap))) }]
   if { $per_column < 1 } {
     error "the core is lower than $master"
   }
-  set columns {}
+  dict set kinds $master [dict create width $width pitch [expr { $height + $gap }] \
+    orientation $orientation]
   for {set first 0} {$first < [llength $names]} {incr first $per_column} {
-    lappend columns [lrange $names $first [expr { $first + $per_column - 1 }]]
+    set column [list $master [lrange $names $first [expr { $first + $per_column - 1 }]]]
+    if { $master in $register_masters } {
+      lappend register_columns $column
+    } else {
+      lappend ram_columns $column
+    }
   }
-  dict set kinds $master [dict create columns $columns width $width \
-    pitch [expr { $height + $gap }] orientation $orientation]
 }
 
 # Column order from the left edge: pairs first, then the columns left over, each behind its own
 # channel. An item is a column {master names} or a space (channel or gap).
-set register_columns [dict get $kinds fakeregfile_128x64 columns]
-set ram_columns [dict get $kinds fakeram_256x64 columns]
 set pairs [expr { min([llength $register_columns], [llength $ram_columns]) }]
 set items {}
 for {set pair 0} {$pair < $pairs} {incr pair} {
   if { $pair > 0 } {
     lappend items gap
   }
-  lappend items [list fakeregfile_128x64 [lindex $register_columns $pair]] channel \
-    [list fakeram_256x64 [lindex $ram_columns $pair]]
+  lappend items [lindex $register_columns $pair] channel [lindex $ram_columns $pair]
 }
-foreach names [lrange $ram_columns $pairs end] {
-  lappend items channel [list fakeram_256x64 $names]
+foreach column [lrange $ram_columns $pairs end] {
+  lappend items channel $column
 }
-foreach names [lrange $register_columns $pairs end] {
-  lappend items gap [list fakeregfile_128x64 $names] channel
+foreach column [lrange $register_columns $pairs end] {
+  lappend items gap $column channel
 }
 
 # CHANNEL WIDTH
