@@ -55,6 +55,9 @@ internal reset is timed from the synchronizer as a recovery check.
 Results
 -------
 
+The figures of this section and of the layout below were measured on release 1.0. Those of the
+current text, with the neighbour unit, are given under "With the neighbour unit" in each section.
+
 Whole block, flat build:
 
 =================================== =============== ========================
@@ -129,6 +132,38 @@ an output beat fails the testbench.
 The ten multipliers are the eight lane multipliers, the one in the rate corrector and the one in
 the log unit. Yosys reads the build without ``PMD_MACROS`` for this count, because the macros have
 no Verilog model in synthesis. The wrappers hold no multiplier in either form.
+
+With the neighbour unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The neighbour unit is always compiled in and adds six ``fakeram7_256x32`` macros for its line
+buffers. Its payload store (64 x 30 bits) is under the macro limit and is built from flops. Flat
+build of the current text:
+
+=================================== ==================== ========================
+Figure                              Value                Measured by
+=================================== ==================== ========================
+Worst slack (layout estimate)       +10 ps (met)         ``make synth``
+Latest path                         lane ``depth_q`` to  ``make synth``
+                                    ``s1_operand_q``
+                                    (pre-add and its
+                                    saturation)
+Cells                               64,309               ``make synth``
+Total area                          45,401 um2           ``make synth``
+Standard-cell area                  9,213 um2            ``make synth``
+Macro area                          36,187 um2           ``make synth``
+Flops                               15,195               ``make synth``
+Multipliers (Yosys ``$mul``)        10 (limit 10)        ``make multipliers``
+=================================== ==================== ========================
+
+The sequential cells take 4,724 um2 of the standard-cell area. The macros are those of release
+1.0 and the line buffers:
+
+======================== ======================== ====== ==========
+Memory                   Macro                    Count  Area (um2)
+======================== ======================== ====== ==========
+neighbour line buffers   ``fakeram7_256x32``      6      2,064
+======================== ======================== ====== ==========
 
 Units
 -----
@@ -443,3 +478,91 @@ Not run, or not judged:
 * No gate-level simulation runs on the routed netlist. ``make gatesim`` uses the netlist of
   ``make synth``.
 
+
+With the neighbour unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The current text adds the six ``fakeram7_256x32`` line buffers of the neighbour unit, which
+``syn/config.mk`` lists with the other macros. They are as tall as ``fakeram_256x64`` and have
+their pins on the left edge as well, so ``syn/pnr_macros.tcl`` treats them as RAMs. They keep R0
+and stand in one column at the right edge of the core, behind a channel of their own, after the
+``fakeram_256x64`` column that is left over from the pairs. That gives twelve columns and seven
+channels.
+
+The netlist has 64,309 cells where release 1.0 had 50,035, and its standard-cell area grew by
+about 30%, so the channels had to grow as well as the core. Each step below was a full
+``make pnr`` on that netlist, at the core height of release 1.0.
+
+============= ========== ===== ======= ========== ========= ========================================
+Core (um)     Channels   Util. Density WC setup   BC hold   Result
+============= ========== ===== ======= ========== ========= ========================================
+230.9 x 262.4 9.936      78.6% 0.95    -117.4 ps  +15.6 ps  fails, WC setup
+233.9 x 262.4 10.368     77.8% 0.90    +142.2 ps  +18.6 ps  fails, 38 router violations
+                                       (global    (global
+                                       route)     route)
+233.9 x 262.4 10.368     77.7% 0.85    +208.8 ps  +16.9 ps  passes
+236.9 x 262.4 10.800     76.4% 0.85    +155.8 ps  +6.0 ps   passes
+230.9 x 262.4 9.936      78.4% 0.90    +193.0 ps  +10.9 ps  passes, chosen
+============= ========== ===== ======= ========== ========= ========================================
+
+The two failed runs:
+
+* At 9.936 um channels the layout routed with no violation and the routed netlist was proved
+  equivalent, but WC setup missed by 117.4 ps on lane 3 of ``u_horner_array``, from
+  ``depth_q[2]`` to ``s1_operand_q[22]``. The path has 41 logic cells and one buffer, 22 of
+  them full adders, most of them the pre-add's ripple carry, and takes 2,425 ps from the clock pin. It
+  is the latest path of synthesis (+10 ps by its estimate), the stack select by ``depth_q``, the
+  pre-add and its saturation in one cycle. The RTL of the lane has not changed since
+  release 1.0, whose routed layout met WC setup by 59.7 ps. At global route the worst path was a
+  different one, the CRC of ``u_cal_loader`` at -325.5 ps, whose full adders drove long wires
+  in the crowded channels.
+* At 10.368 um and a density of 0.90 the router left 38 violations on M4 (spacing, end of line,
+  one short) at x = 85.42 um. That is the pin edge of the third register-file column, where the
+  pin stubs meet the ends of the macro's own supply pins. The other four register-file columns
+  stand on the same offset from the 0.432 um grid and routed clean. With the density lowered to
+  0.85 on the same floorplan the router closed. The grid alone does not guarantee a clean route
+  at these pins.
+
+Results of the chosen floorplan, from ``make pnr`` on ``syn/config.mk`` as committed:
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              +158.5 ps     +193.0 ps     ``make pnr``
+WC hold slack               +43.2 ps      +41.5 ps      ``make pnr``
+BC setup slack              +584.0 ps     +591.4 ps     ``make pnr``
+BC hold slack               +12.6 ps      +10.9 ps      ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations                         0             ``make pnr``
+Core area                   60,584 um2    60,584 um2    ``make pnr``
+Macro area                  36,938 um2    36,938 um2    ``make pnr``
+Standard-cell area          10,577 um2    10,577 um2    ``make pnr``
+Utilization                 78.4%         78.4%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The core is 230.9 x 262.4 um, 11% larger than that of release 1.0. The worst paths at sign-off:
+
+=========== ================================================================================
+Check       Path
+=========== ================================================================================
+WC setup    ``u_horner_array`` lane 4, ``depth_q[0]`` to ``s1_operand_q[0]`` (the pre-add)
+WC hold     ``u_coef_store.read_addr_q[66]`` to the lane select of coefficient bank 6
+BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
+BC hold     ``u_coef_store.read_addr_q[33]`` to the read address of a coefficient-bank macro
+=========== ================================================================================
+
+The reset recovery checks meet by 975.5 ps at WC and the removal checks by 79.1 ps at BC. The
+routed netlist was proved against the RTL as for release 1.0, with the 76 macros compared at
+their pins. The flow took 2 min 43 s on six threads. The first run of these settings, with
+another layout running beside it, gave the same figures.
+
+The margins are thin. The worst WC path of the chosen run is the lane's pre-add, the path that
+missed by 117.4 ps in the same core at a density of 0.95, and the BC hold slack is 10.9 ps. Any growth of the lane's pre-add or of the cell count can bring the lane path
+back, and the fix for it then belongs in the RTL of the lane, not in the clock.
+
+The gate-level runs (``make gatesim``, ``make xreset``) and ``make equivalence`` have not been
+run on the current text. The items under "Not run, or not judged" above hold for this layout as
+well.
