@@ -821,9 +821,9 @@ module pmd_neighbour
   localparam int unsigned DUE_LATENCY_BASE = (ROW_MAX << 3) + 16;
   localparam int unsigned DUE_LATENCY_STALLS = ROW_MAX << 2;
 
-  corr_pixel_t arrival_q       [ARRIVAL_DEPTH];
-  logic        arrival_due_q   [ARRIVAL_DEPTH];
-  int unsigned arrival_cycle_q [ARRIVAL_DEPTH];  // cycle in which it became due
+  corr_pixel_t arrival_q[ARRIVAL_DEPTH];
+  logic arrival_due_q[ARRIVAL_DEPTH];
+  int unsigned arrival_cycle_q[ARRIVAL_DEPTH];  // cycle in which it became due
   int unsigned arrived_q;
   int unsigned departed_q;
   int unsigned cycle_q;
@@ -833,7 +833,11 @@ module pmd_neighbour
   int unsigned stall_max_q;
   int unsigned stall_seen;
   int unsigned wait_run_q;
-  logic        in_correct;
+  int unsigned wait_allowance_q;  // DUE_WAIT_STALLS times the longest stall run so far
+  int unsigned latency_allowance_q;  // DUE_LATENCY_STALLS times the same
+  int unsigned wait_allowance;
+  int unsigned latency_allowance;
+  logic in_correct;
   // The check compares the tag and starved bits only, as the proof does.
   // verilator lint_off UNUSEDSIGNAL
   corr_pixel_t departing;
@@ -846,20 +850,29 @@ module pmd_neighbour
   assign stall_seen = (out_valid_o && !out_ready_i && stall_run_q >= stall_max_q) ?
       stall_run_q + 1 : stall_max_q;
 
+  // The longest run grows by one at most a cycle, so each allowance grows by its factor.
+  assign wait_allowance = wait_allowance_q + ((stall_seen != stall_max_q) ? DUE_WAIT_STALLS : 0);
+  assign latency_allowance = latency_allowance_q +
+      ((stall_seen != stall_max_q) ? DUE_LATENCY_STALLS : 0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrived_q    <= 0;
-      departed_q   <= 0;
-      cycle_q      <= 0;
-      row_pixels_q <= 0;
-      stall_run_q  <= 0;
-      stall_max_q  <= 0;
-      wait_run_q   <= 0;
+      arrived_q           <= 0;
+      departed_q          <= 0;
+      cycle_q             <= 0;
+      row_pixels_q        <= 0;
+      stall_run_q         <= 0;
+      stall_max_q         <= 0;
+      wait_run_q          <= 0;
+      wait_allowance_q    <= 0;
+      latency_allowance_q <= 0;
     end else begin
-      cycle_q     <= cycle_q + 1;
-      stall_run_q <= (out_valid_o && !out_ready_i) ? stall_run_q + 1 : 0;
-      stall_max_q <= stall_seen;
-      wait_run_q  <= (in_valid_i && !in_ready_o) ? wait_run_q + 1 : 0;
+      cycle_q             <= cycle_q + 1;
+      stall_run_q         <= (out_valid_o && !out_ready_i) ? stall_run_q + 1 : 0;
+      stall_max_q         <= stall_seen;
+      wait_run_q          <= (in_valid_i && !in_ready_o) ? wait_run_q + 1 : 0;
+      wait_allowance_q    <= wait_allowance;
+      latency_allowance_q <= latency_allowance;
 
       if (handshake) begin
         arrived_q <= arrived_q + 1;
@@ -906,21 +919,25 @@ module pmd_neighbour
       out_data_o.tag.view_last == departing.tag.view_last &&
       out_data_o.tag.epoch == departing.tag.epoch &&
       out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved)
-  else $error("output %0d is not input %0d (pixel %0d)", departed_q, departed_q,
-              departing.tag.index);
+  else
+    $error("output %0d is not input %0d (pixel %0d)", departed_q, departed_q, departing.tag.index);
 
   input_wait_bounded_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o |-> wait_run_q < DUE_WAIT_BASE + 32'(times(DUE_WAIT_STALLS, stall_seen)))
+      in_valid_i && !in_ready_o |-> wait_run_q < DUE_WAIT_BASE + wait_allowance)
   else $error("input held for %0d cycles with output stalls of %0d", wait_run_q + 1, stall_seen);
 
   latency_after_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_take && arrival_due_q[departed_q%ARRIVAL_DEPTH] |->
       cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH] <=
-      DUE_LATENCY_BASE + 32'(times(DUE_LATENCY_STALLS, stall_seen)))
-  else $error("pixel %0d left %0d cycles after it was due", departing.tag.index,
-              cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH]);
+      DUE_LATENCY_BASE + latency_allowance)
+  else
+    $error(
+        "pixel %0d left %0d cycles after it was due",
+        departing.tag.index,
+        cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH]
+    );
 
 `endif
 
