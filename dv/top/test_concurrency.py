@@ -44,6 +44,30 @@ async def settle(tb):
     tb.flush_events()
 
 
+async def commit_after_load_done(tb, start):
+    """Wait for LOAD_DONE on irq_o after the START edge, place the commit by hand and give the
+    commit watch back to the monitor. Returns the edges from START to LOAD_DONE."""
+    dut = tb.dut
+    rise = None
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        level = str(dut.irq_o.value)
+        await ReadOnly()
+        if level == "1":
+            rise = tb.cycle
+            break
+    if rise is None:
+        raise TestbenchError("no LOAD_DONE after START")
+    latency = rise - 1 - start
+    await settle(tb)
+    tb.model.commit_observed()
+    await tb.write(IRQ_STATUS, IRQ_LOAD_DONE | IRQ_COMMIT_DONE)
+    await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
+    await settle(tb)
+    tb.watch_commits = True
+    return latency
+
+
 # HEADER DURING TIMEOUT PADS
 @cocotb.test()
 async def test_header_during_timeout_pads(dut):
@@ -270,23 +294,7 @@ async def test_load_done_at_header(dut):
     await apb.write(LOAD_CTRL, LOAD_START)
     apb.idle()
     start = next(cycle for cycle, address, _ in reversed(tb.write_log) if address == LOAD_CTRL)
-    rise = None
-    for _ in range(2000):
-        await RisingEdge(dut.clk_i)
-        level = str(dut.irq_o.value)
-        await ReadOnly()
-        if level == "1":
-            rise = tb.cycle
-            break
-    if rise is None:
-        raise TestbenchError("no LOAD_DONE after START")
-    latency = rise - 1 - start
-    await settle(tb)
-    tb.model.commit_observed()
-    await tb.write(IRQ_STATUS, IRQ_LOAD_DONE | IRQ_COMMIT_DONE)
-    await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
-    await settle(tb)
-    tb.watch_commits = True
+    latency = await commit_after_load_done(tb, start)
     tb.log.info("parameter-only list: LOAD_DONE %d edges after the START edge", latency)
 
     # a header queued at falling edge j is accepted at edge j + 2 when the input is idle

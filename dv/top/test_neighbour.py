@@ -2,7 +2,7 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import calibration as cal
 from neighbour_stimulus import (ACTIVE_MODES, BUILD2, CORNER_GAIN, EDGE_GAIN, IRQ_ROW_WIDE, MODES,
@@ -18,6 +18,7 @@ from pmd_tb import (BUILD0, BUILD1, CTRL, DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT
 from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
                          quiet_after_reset)
 from test_resets import report as report_resets
+from test_concurrency import commit_after_load_done, settle
 from test_soak import Soak
 from test_throughput import TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, specified_view_cycles
 
@@ -49,11 +50,6 @@ async def wait_until(tb, condition, what, limit=100_000):
             return
         await RisingEdge(tb.dut.clk_i)
     raise TestbenchError(f"{what} not reached within {limit} cycles")
-
-
-async def settle(tb):
-    await tb.cycles(EVENT_LAG + 2)
-    tb.flush_events()
 
 
 async def plain_bench(dut, seed, ppv, row, on, edge, corner, bad=(), timeout=300,
@@ -455,23 +451,7 @@ async def test_commit_at_last_pixel(dut):
     await tb.write(IRQ_ENABLE, IRQ_LOAD_DONE)
     await prepare(1)
     start = await start_list_now()
-    rise = None
-    for _ in range(2000):
-        await RisingEdge(dut.clk_i)
-        level = str(dut.irq_o.value)
-        await ReadOnly()
-        if level == "1":
-            rise = tb.cycle
-            break
-    if rise is None:
-        raise TestbenchError("no LOAD_DONE after START")
-    latency = rise - 1 - start
-    await settle(tb)
-    tb.model.commit_observed()
-    await tb.write(IRQ_STATUS, IRQ_LOAD_DONE | IRQ_COMMIT_DONE)
-    await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
-    await settle(tb)
-    tb.watch_commits = True
+    latency = await commit_after_load_done(tb, start)
     await tb.wait_list_end()
     tb.log.info("parameter-only list: LOAD_DONE %d edges after the START edge", latency)
 
