@@ -79,9 +79,12 @@ Performance
 With no output stall, the front end (count-rate correction, neighbour window,
 logarithm and bad-pixel replacement) takes F cycles a pixel, and two more log
 cycles on the first pixel of a view for the flux norm. F is max(BINS + 2, 5)
-for a view with charge sharing off, and 3 * BINS for a view with it on,
-because the two charge-sharing products of each bin share the log unit's
-multiplier with the log interpolation. The Horner lanes
+for a view with every mode off, and 3 * BINS for a view with charge sharing,
+pile-up correction or both in effect. With charge sharing on, the two
+charge-sharing products of each bin share the log unit's multiplier with the
+log interpolation. With pile-up correction on, the count-rate corrector's
+multiplier takes 3 * BINS products a pixel: two for the gain, BINS - 1 spill
+coefficients, BINS - 1 spills and BINS bin gains. The Horner lanes
 take ROUNDS(d) cycles a pixel. The front end starts a pixel no later than it
 hands the previous one to the lanes, so a view of PPV pixels takes at most
 
@@ -95,11 +98,17 @@ lanes limit the rate with two cycles to spare (ROUNDS(d) >= F + 2), the flux
 norm is hidden and a view takes at most ROUNDS(d) * PPV cycles. When the front
 end limits it (ROUNDS(d) <= F), a view takes at most F * PPV + 2 cycles.
 
-At the default build and degree 3 (ROUNDS 14, F + 2 = 8 with charge sharing
-off and 14 with it on) this is 14 cycles a pixel at 425 MHz over a view of
-4,096 pixels in either mode. The ``throughput`` run checks this bound at the
-input and at the output, and the ``throughput.charge_sharing`` run repeats it
-with the mode on. A view with charge sharing on holds about one row in the
+At the default build and degree 3 (ROUNDS 14, F + 2 = 8 with every mode off
+and 14 with a mode on) this is 14 cycles a pixel at 425 MHz over a view of
+4,096 pixels in every mode. The ``throughput`` run checks this bound at the
+input and at the output, and the ``throughput.charge_sharing`` and
+``throughput.pileup`` runs repeat it with charge sharing on and with both
+modes on.
+
+The count-rate corrector runs one schedule a mode. When a pixel's pile-up
+mode differs from that of the pixel before it, which happens only at the
+first pixel of a view after a commit that changed MODES.PILEUP, the pixel
+may start up to F cycles later than the bound gives. A view with charge sharing on holds about one row in the
 neighbour unit, which adds about ROW_PIXELS * F cycles of latency but no
 cycles a pixel, because the next view's first row enters while the last row
 of the view before is flushed.
@@ -456,8 +465,13 @@ Run-time modes
 The modes of the later work are enabled by the MODES staging parameter, so a
 mode changes only at a commit, between views. Every mode is off after reset,
 and with every mode off the block computes and emits exactly what it does
-without them. The mode built so far is charge-sharing compensation
-(MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit.
+without them. Two modes are built: charge-sharing compensation
+(MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit,
+and spectral pile-up correction (MODES.PILEUP), which runs in the count-rate
+corrector and reads the PILEUP table. Pile-up correction is in effect for
+every view whose epoch has PILEUP set. A commit that would enable a mode
+whose table copy in the new epoch is not loaded is refused (see Tables that
+a mode needs).
 
 Charge sharing is in effect for a view when CHARGE_SHARING is set in the
 view's epoch and the ROW_PIXELS value sampled at its header is at most
@@ -510,12 +524,38 @@ The rate table has 32 segments, each with coefficients g0, g1 and g2 (signed
 #. dxf = dx << (16 - RATE_SHIFT), unsigned Q0.16.
 #. t1 = sat24(g1 + rnd(g2 * dxf, 16)).
 #. gain = sat24(g0 + rnd(t1 * dxf, 16)), Q4.20.
-#. For each bin, corrected = usat20(rnd(gain * count, 20)).
+#. For each bin, with n_b the raw count, r_b = n_b when pile-up correction
+   is off. When it is on, r_b is the pile-up corrected count of Pile-up
+   correction below.
+#. For each bin, corrected = usat20(rnd(gain * r_b, 20)).
 
 Every product is signed 24 bits by an unsigned 16-bit value zero-extended to
 17 bits. A bin is starved when its raw count is below STARVE_MIN or its
 corrected count is 0. A bin is saturated when its raw count is at or above
-SAT_LEVEL. The pixel flags STARVED and SATURATED are the OR over its bins.
+SAT_LEVEL, or when pile-up correction clamped r_b at the top. The pixel flags
+STARVED and SATURATED are the OR over its bins, and a pad carries neither.
+
+Pile-up correction
+~~~~~~~~~~~~~~~~~~
+
+Pile-up moves counts from a bin into the bin above it, at a fraction that
+grows with the count rate. The PILEUP table holds, for each of the 32 rate
+segments and each bin b from 1 to BINS - 1, two coefficients p0_b and p1_b
+(signed 24 bits, Q1.23, that is value / 2^23). With seg and dxf of the
+count-rate correction of the same pixel, and n_b the raw counts:
+
+#. k_b = sat24(p0_b + rnd(p1_b * dxf, 16)) for b = 1 to BINS - 1, signed
+   Q1.23, the spill fraction of bin b - 1 into bin b.
+#. s_b = rnd(k_b * n_(b-1), 23) for b = 1 to BINS - 1, the spill, signed.
+   s_0 = s_BINS = 0.
+#. r_b = usat16(n_b - s_b + s_(b+1)) for every bin. A sum above 65,535 is
+   clamped at the top and marks the bin saturated. A sum below 0 gives 0, so
+   the bin's corrected count is 0 and the bin is starved.
+
+Every spill is computed from the raw counts, whatever the flags of the bins.
+A raw bin that is starved or saturated gives and takes spills like any other
+bin and keeps its flag. |k_b| < 1, so |s_b| < 2^16 and the sum before the
+clamp lies in (-2^16, 2^17). Pads have zero counts, so their spills are 0.
 
 Charge-sharing compensation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -862,7 +902,7 @@ effect at its commit.
      - MODES
      - RW
      - 0
-     - CHARGE_SHARING [0]
+     - CHARGE_SHARING [0], PILEUP [1]
    * - 0x060 + 4m
      - OUT_SHIFT[m]
      - RW
@@ -930,8 +970,16 @@ Calibration loader
      - BUSY [0] (a list requested, held or running), PENDING [1] (commit
        pending), HOLDING [2] (same as STATUS.HOLD), ERROR [11:8] (code of the
        last list, 0 when good), INDEX [23:16] (descriptor index of the error)
+   * - 0x114
+     - LOADED
+     - RO
+     - 0
+     - COPY0 [5:0] and COPY1 [13:8], the loaded bit of copy 0 and copy 1 of
+       each table, bit t for the table of type t (RATE 0, AIR 1, BAD 2, MAP 3,
+       PILEUP 5). Bits 4 and 12 (COEF) read 0.
 
 ERROR and INDEX are cleared when a list is captured and set when it aborts.
+The loaded bits are described in Tables that a mode needs.
 
 Counters and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,7 +1095,7 @@ as one four-beat burst.
 =====  ========  ==============================================================
 word   bits      field
 =====  ========  ==============================================================
-0      [2:0]     type: 0 RATE, 1 AIR, 2 BAD, 3 MAP, 4 COEF
+0      [2:0]     type: 0 RATE, 1 AIR, 2 BAD, 3 MAP, 4 COEF, 5 PILEUP
 0      [7:3]     reserved, zero
 0      [15:8]    first group (COEF only, ignored otherwise)
 0      [23:16]   group count (COEF only, ignored otherwise)
@@ -1088,14 +1136,19 @@ so that it never straddles a 64-bit beat.
    * - MAP
      - PIXELS_MAX
      - byte p is the group of pixel p and must be below GROUPS
+   * - PILEUP
+     - 256 * (BINS - 1)
+     - entry of segment s and bin b (1 to BINS - 1) at byte
+       8 * ((BINS - 1) * s + b - 1) as 32-bit words p0, p1, each coefficient
+       in bits [23:0] with its sign in bit 23
    * - COEF
      - count * ROUNDS(d) * LANES * 4, d the captured degree
      - slot k of group first + i at 32-bit word i * ROUNDS(d) * LANES + k,
        coefficient in bits [23:0]. Slots k >= SLOTS(d) are padding (zero
        in generated images).
 
-Bits [31:24] of a RATE or COEF word and the fourth word of a RATE segment
-are ignored. Padding slots are stored but never read, so their contents do not
+Bits [31:24] of a RATE, PILEUP or COEF word and the fourth word of a RATE
+segment are ignored. Padding slots are stored but never read, so their contents do not
 matter beyond the CRC. Padding every group to ROUNDS(d) * LANES slots makes
 each group start at bank 0 and puts the two coefficients of a beat into two
 different banks. Per-pixel
@@ -1136,7 +1189,7 @@ INDEX = DESC_COUNT.
      - the last list ended without error
    * - 3
      - TYPE
-     - type above 4, or a reserved bit of word 0 set
+     - type above 5, or a reserved bit of word 0 set
    * - 4
      - ALIGN
      - source address not 8-byte aligned, or DESC_BASE not 32-byte aligned
@@ -1169,6 +1222,10 @@ INDEX = DESC_COUNT.
      - INVALID
      - end of list: the map that the new set will use references a group
        that is not valid at the captured degree
+   * - 12
+     - MODE_TABLE
+     - end of list: the captured MODES enable pile-up correction and the
+       PILEUP copy that the new epoch would select is not loaded
    * - 11
      - LOST
      - the write pass of a quiesced list failed a check that its verify pass
@@ -1188,11 +1245,11 @@ descriptors, the last one decides the mask.
 Epochs and commit
 ~~~~~~~~~~~~~~~~~
 
-The RATE, AIR, BAD and MAP tables each have two copies, and the coefficient
-banks hold every group once. An epoch bit names the calibration set in use.
-For each of the two epochs the block keeps a record with:
+The RATE, AIR, BAD, MAP and PILEUP tables each have two copies, and the
+coefficient banks hold every group once. An epoch bit names the calibration
+set in use. For each of the two epochs the block keeps a record with:
 
-* the copy select of each of RATE, AIR, BAD and MAP,
+* the copy select of each of RATE, AIR, BAD, MAP and PILEUP,
 * the mask of groups that its map references,
 * the committed parameters (DEGREE, FLUX_REF, STARVE_MIN, SAT_LEVEL,
   RATE_SHIFT, X_MAX, MODES, OUT_SHIFT of every material and EDGE_GAIN and
@@ -1244,6 +1301,26 @@ The commit protocol gives the following guarantees:
   flight, or a future pixel of a live epoch, reads. Table reads and loader
   writes therefore always go to different copies, and a coefficient bank is
   never read and written at one group.
+
+Tables that a mode needs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each copy of RATE, AIR, BAD, MAP and PILEUP has a loaded bit, read in
+LOADED. A reset clears every bit. A descriptor clears the bit of the copy
+that it writes when its first write to that copy is made, and sets it when
+its CRC matches, so a copy left by an aborted list reads as not loaded. The
+verify pass of a quiesced list writes nothing and changes no bit, and its
+write pass clears and sets them like a normal list.
+
+At the end of a list, after INCOMPLETE and INVALID, the commit is refused
+with MODE_TABLE when the captured MODES have PILEUP set and the PILEUP copy
+that the new epoch would select (the active select, flipped if the list
+loaded PILEUP) is not loaded. In the verify pass of a quiesced list, a PILEUP
+descriptor of the list whose CRC matched counts as loading that copy. As for
+every end-of-list error, INDEX is DESC_COUNT, LOAD_ERROR is raised, nothing
+is committed and the active epoch keeps running with its own tables and
+modes. A list with pile-up off never needs PILEUP, and a list that loads
+PILEUP with the mode off is allowed.
 
 Quiesced list
 ~~~~~~~~~~~~~
@@ -1322,6 +1399,19 @@ Concurrent requests
        leave after every pixel of the earlier view, and the trailers follow
        their views. The same holds when the later view runs with charge
        sharing off because of ROW_WIDE.
+   * - A commit that changes MODES.PILEUP between back-to-back views under
+       output backpressure.
+     - Each pixel is corrected in the mode of its own view's epoch. The first
+       pixel after the change may start up to F cycles late (Performance), and
+       no pixel is lost or reordered.
+   * - A list that reloads PILEUP while views run with pile-up on.
+     - It writes the copy that the active epoch does not select, and clears
+       and sets that copy's loaded bit only. The new coefficients apply from
+       the view that samples the new epoch.
+   * - A list that enables pile-up while the PILEUP copy that the new epoch
+       would select is not loaded.
+     - MODE_TABLE at the end of the list. Nothing is committed and views keep
+       running in the active epoch.
    * - A commit in the cycle the last pixel of a view with charge sharing on
        is accepted.
      - As for any view, the commit applies from the next view, and the held

@@ -73,7 +73,8 @@ package pmd_pkg;
   localparam int unsigned MEMBER_W = 3;  // good members of a block, 0 to 4
   localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
   localparam int unsigned GAIN_FRACTION_W = 15;
-  localparam int unsigned MODE_W = 1;
+  localparam int unsigned MODE_W = 2;
+  localparam int unsigned PILEUP_FRACTION_W = 23;  // spill fraction k, signed Q1.23
 
   // DERIVED SIZES
   // Each function takes the whole configuration and reads only the fields it needs.
@@ -157,6 +158,11 @@ package pmd_pkg;
     return (cfg.BINS + 3) / 4;
   endfunction
 
+  // PILEUP entries are addressed {segment, b - 1} on the table write bus
+  function automatic int unsigned pileup_bin_width(pmd_cfg_t cfg);
+    return clog2_min1(cfg.BINS - 1);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Product and tile count of sizes while the design elaborates, written without the multiply
@@ -211,10 +217,12 @@ package pmd_pkg;
     TABLE_AIR  = 3'd1,
     TABLE_BAD  = 3'd2,
     TABLE_MAP  = 3'd3,
-    TABLE_COEF = 3'd4
+    TABLE_COEF = 3'd4,
+    TABLE_PILEUP = 3'd5
   } pmd_table_e;
 
   typedef struct packed {
+    logic pileup;
     logic map;
     logic bad;
     logic air;
@@ -223,6 +231,7 @@ package pmd_pkg;
 
   // RUN-TIME MODES
   localparam int unsigned MODE_CHARGE_SHARING = 0;
+  localparam int unsigned MODE_PILEUP = 1;
 
   // committed parameters of one calibration epoch
   typedef struct packed {
@@ -248,7 +257,8 @@ package pmd_pkg;
     LOAD_ERR_INVALID    = 4'd8,
     LOAD_ERR_INCOMPLETE = 4'd9,
     LOAD_ERR_MAP_ENTRY  = 4'd10,
-    LOAD_ERR_LOST       = 4'd11
+    LOAD_ERR_LOST       = 4'd11,
+    LOAD_ERR_MODE_TABLE = 4'd12
   } pmd_load_error_e;
 
   // INTERRUPT EVENTS
@@ -292,6 +302,7 @@ package pmd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_COUNT = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_LOAD_CTRL = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] REG_LOAD_STATUS = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_LOADED = 12'h114;
   localparam logic [APB_ADDR_W-1:0] REG_VIEW_COUNT = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_ORPHAN_COUNT = 12'h204;
   localparam logic [APB_ADDR_W-1:0] REG_CUT_COUNT = 12'h208;
