@@ -175,13 +175,40 @@ regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
 	@echo "  LIST  CI and full lists, $(words $(RUNS)) runs"
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
+# CI
+# The CI targets run side by side under one make, so that the tail of one fills the cores of the
+# others. Each records its own result and time in $(BUILD)/ci, and ci fails if any failed. The
+# mutants keep half the cores, because each of their jobs is a make of its own.
+CI_TARGETS := coverage test formal mutants lint elab multipliers
+CI_DIR := $(BUILD)/ci
+.PHONY: ci $(addprefix ci-,$(CI_TARGETS))
+ci: $(addprefix ci-,$(CI_TARGETS))
+	@for target in $(CI_TARGETS); do \
+	  echo "make $$target: $$(cat $(CI_DIR)/$$target.status 2>/dev/null || echo 'FAILED, no result')"; \
+	done
+	@! grep -L "^passed" $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_TARGETS))) 2>&1 | grep -q .
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@mkdir -p $(CI_DIR) && rm -f $(CI_DIR)/$*.status
+	@start=$$(date +%s); \
+	 if $(MAKE) --no-print-directory $* $(if $(filter mutants,$*),MUTANTS_JOBS=$$(( ($$(nproc) + 1) / 2 ))); \
+	 then result=passed; else result=FAILED; fi; \
+	 echo "$$result in $$(( $$(date +%s) - start )) s" > $(CI_DIR)/$*.status
+
 # FORMAL
-# Proofs under formal/*/long/ take longer than CI allows and run only by name or with formal-long.
+# Each task of a proof file is a job of its own, so that make spreads the tasks of one file over
+# the cores. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
+# formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
-FORMAL_JOBS := $(basename $(notdir $(FORMAL_FILES)))
 FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
-FORMAL_LONG_JOBS := $(basename $(notdir $(FORMAL_LONG_FILES)))
-formal_file = $(filter %/$(1).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/[ \t:].*//;/^$$/d;p}' $(1))
+formal_jobs = $(foreach file,$(1),$(or $(addprefix $(basename $(notdir $(file))).,\
+  $(call formal_tasks,$(file))),$(basename $(notdir $(file)))))
+FORMAL_JOBS := $(call formal_jobs,$(FORMAL_FILES))
+FORMAL_LONG_JOBS := $(call formal_jobs,$(FORMAL_LONG_FILES))
+formal_name = $(firstword $(subst ., ,$(1)))
+formal_task = $(word 2,$(subst ., ,$(1)))
+formal_file = $(filter %/$(call formal_name,$(1)).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
 .PHONY: formal-long $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS))
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
@@ -191,7 +218,8 @@ formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "  PROVE $*"
-	@sby -f --prefix $(BUILD)/formal/$* $(call formal_file,$*) > $(BUILD)/formal/$*.log 2>&1 \
+	@sby -f --prefix $(BUILD)/formal/$(call formal_name,$*) $(call formal_file,$*) \
+	  $(call formal_task,$*) > $(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/formal/$*.log; echo "proof failed: $*"; exit 1; }
 
 # PROTOCOL MODEL (outside CI)
