@@ -423,58 +423,112 @@ def command_list(arguments):
         print(f"{kind:8} rtl/{path.name}:{number}: {text}")
 
 
-def command_draw(arguments):
-    rows = read_table()
-    taken = {(row["file"], row["old"]) for row in rows}
-    candidates = all_candidates()
-    source = random_source(pathlib.Path(arguments.build), arguments.seed)
-    by_key = {f"rtl/{path.name}:{number}": (path, number, text, kind)
-              for path, number, text, kind in candidates}
-    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+def pick_lines(by_key, kind, want, source, taken, units=None):
+    """Keys of want lines of one class from the shuffled candidates, spread across the units:
+    one line a unit on the first pass, then more a unit while lines are missing."""
+    keys = [key for key, value in by_key.items()
+            if value[3] == kind and (units is None or value[0].stem in units)]
+    order = shuffled(keys, source)
+    counts = {}
+    chosen = []
+    for cap in (1, 2, 3, 100):
+        for key in order:
+            if len(chosen) == want:
+                break
+            path, number, text, _ = by_key[key]
+            unit = path.stem
+            if key in chosen or (f"rtl/{path.name}", text) in taken:
+                continue
+            if counts.get(unit, 0) >= cap:
+                continue
+            counts[unit] = counts.get(unit, 0) + 1
+            chosen.append(key)
+    return chosen
 
+
+def new_row(identifier, by_key, key, kind):
+    path, number, text, _ = by_key[key]
+    operator, new = pick_fault(path.name, text)
+    return {
+        "id": identifier,
+        "unit": path.stem.removeprefix("pmd_"),
+        "file": f"rtl/{path.name}",
+        "line": str(number),
+        "occurrence": occurrence(path.read_text().splitlines(), number, text),
+        "class": kind,
+        "operator": operator,
+        "test": UNIT_TESTS[path.stem],
+        "old": text,
+        "new": new.strip(),
+        "resolution": "-",
+    }
+
+
+def draw_rows(rows, wanted, source, units=None):
+    """Rows for wanted[kind] more lines of each class, numbered after the last id."""
+    taken = {(row["file"], row["old"]) for row in rows}
+    by_key = {f"rtl/{path.name}:{number}": (path, number, text, kind)
+              for path, number, text, kind in all_candidates()}
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     added = []
     for kind in ("control", "data"):
-        have = sum(1 for row in rows if row["class"] == kind)
-        want = PER_CLASS - have
-        if want <= 0:
+        if wanted.get(kind, 0) <= 0:
             continue
-        keys = [key for key, value in by_key.items() if value[3] == kind]
-        order = shuffled(keys, source)
-        counts = {}
-        chosen = []
-        # spread across units: one line a unit per pass, then a second pass if units run out
-        for cap in (1, 2, 3, 100):
-            for key in order:
-                if len(chosen) == want:
-                    break
-                path, number, text, _ = by_key[key]
-                unit = path.stem
-                if key in chosen or (f"rtl/{path.name}", text) in taken:
-                    continue
-                if counts.get(unit, 0) >= cap:
-                    continue
-                counts[unit] = counts.get(unit, 0) + 1
-                chosen.append(key)
-        for key in chosen:
-            path, number, text, _ = by_key[key]
-            operator, new = pick_fault(path.name, text)
-            added.append({
-                "id": f"M{next_id:02d}",
-                "unit": path.stem.removeprefix("pmd_"),
-                "file": f"rtl/{path.name}",
-                "line": str(number),
-                "occurrence": occurrence(path.read_text().splitlines(), number, text),
-                "class": kind,
-                "operator": operator,
-                "test": UNIT_TESTS[path.stem],
-                "old": text,
-                "new": new.strip(),
-                "resolution": "-",
-            })
-            taken.add((f"rtl/{path.name}", text))
+        for key in pick_lines(by_key, kind, wanted[kind], source, taken, units):
+            added.append(new_row(f"M{next_id:02d}", by_key, key, kind))
+            taken.add((added[-1]["file"], added[-1]["old"]))
             next_id += 1
+    return added
+
+
+def command_draw(arguments):
+    rows = read_table()
+    source = random_source(pathlib.Path(arguments.build), arguments.seed)
+    wanted = {kind: PER_CLASS - sum(1 for row in rows if row["class"] == kind)
+              for kind in ("control", "data")}
+    added = draw_rows(rows, wanted, source)
     write_table(rows + added)
     print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
+
+
+# FEATURE DRAWS
+# A feature that adds or changes units adds rows of its own to the table, drawn from those units
+# with the line rules and operators above, half in each class. Its rows are numbered from
+# first_id, so that a second run of the same draw adds nothing. A row of the draw that leaves the
+# table is replaced by a run with the next seed, as for the first draw.
+FEATURE_DRAWS = {
+    "charge_sharing": {
+        "seed": "pmd_charge_sharing_1",
+        "first_id": 34,
+        "rows": 10,
+        "units": ["pmd_neighbour", "pmd_log_norm", "pmd_log_unit", "pmd_badpix", "pmd_ingress"],
+    },
+}
+
+
+def command_draw_feature(arguments):
+    feature = FEATURE_DRAWS[arguments.feature]
+    rows = read_table()
+    units = set(feature["units"])
+    own = [row for row in rows if int(row["id"][1:]) >= feature["first_id"]
+           and f"pmd_{row['unit']}" in units]
+    later = [row for row in rows if int(row["id"][1:]) >= feature["first_id"] and row not in own]
+    if later and len(own) < feature["rows"]:
+        raise SystemExit(f"rows {' '.join(row['id'] for row in later)} follow the first id of "
+                         f"{arguments.feature}, so its draw cannot be completed in place")
+    half = feature["rows"] // 2
+    wanted = {"control": half, "data": feature["rows"] - half}
+    for row in own:
+        wanted[row["class"]] -= 1
+    seed = arguments.seed or feature["seed"]
+    source = random_source(pathlib.Path(arguments.build), seed)
+    added = draw_rows(rows, wanted, source, units)
+    if added and int(added[0]["id"][1:]) < feature["first_id"]:
+        raise SystemExit(f"the table ends below M{feature['first_id']:02d}, the first id of "
+                         f"{arguments.feature}")
+    write_table(rows + added)
+    print(f"{arguments.feature}: {len(added)} rows added with the seed {seed}, "
+          f"{len(own) + len(added)} of {feature['rows']} drawn")
 
 
 # RUN
@@ -868,6 +922,11 @@ def main():
     draw.add_argument("--seed", default="pmd_mutants_1")
     draw.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     draw.set_defaults(function=command_draw)
+    feature = commands.add_parser("draw-feature")
+    feature.add_argument("feature", choices=sorted(FEATURE_DRAWS))
+    feature.add_argument("--seed", help="the feature's seed unless a replacement row is drawn")
+    feature.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    feature.set_defaults(function=command_draw_feature)
     run = commands.add_parser("run")
     run.add_argument("ids", nargs="*")
     run.add_argument("--build", default=str(ROOT / "build" / "mutants"))
