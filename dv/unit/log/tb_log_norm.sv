@@ -22,6 +22,11 @@ module tb_log_norm
     input  logic [        CFG.BINS-1:0]             in_starved_i,
     input  logic [        CFG.BINS-1:0][CORR_W-1:0] in_count_i,
 
+    // window differences of a pixel with charge sharing in effect
+    input  logic                                    in_correct_i,
+    input  logic [        CFG.BINS-1:0][DIFF_W-1:0] in_edge_diff_i,
+    input  logic [        CFG.BINS-1:0][DIFF_W-1:0] in_corner_diff_i,
+
     // line integrals between the two stages
     output logic                         line_valid_o,
     output logic                         line_ready_o,
@@ -42,6 +47,8 @@ module tb_log_norm
     // epoch records and table writes
     input logic [                      1:0][FLUX_W-1:0] flux_ref_i,
     input logic [                      1:0]             select_air_i,
+    input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         edge_gain_i,
+    input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         corner_gain_i,
     input logic                                         table_write_valid_i,
     input logic [                      2:0]             table_id_i,
     input logic                                         table_copy_i,
@@ -53,7 +60,6 @@ module tb_log_norm
   `include "pmd_payload.svh"
 
   // INPUT PACKING
-  // Charge sharing stays off here: every pixel has correct clear and zero differences.
   window_pixel_t       window_pixel;
   pmd_params_t   [1:0] params;
   gain_set_t     [1:0] gains;
@@ -71,9 +77,11 @@ module tb_log_norm
     window_pixel.tag.bad        = in_bad_i;
     window_pixel.tag.flags      = in_flags_i;
     window_pixel.flux           = in_flux_i;
-    window_pixel.correct        = 1'b0;
+    window_pixel.correct        = in_correct_i;
     window_pixel.members        = MEMBER_W'(1);
     window_pixel.starved        = in_starved_i;
+    window_pixel.edge_diff      = in_edge_diff_i;
+    window_pixel.corner_diff    = in_corner_diff_i;
     for (int unsigned b = 0; b < CFG.BINS; b++) begin
       window_pixel.count[b] = WINDOW_COUNT_W'(in_count_i[b]);
     end
@@ -84,8 +92,10 @@ module tb_log_norm
     gains  = '0;
     select = '0;
     for (int unsigned e = 0; e < 2; e++) begin
-      params[e].flux_ref = flux_ref_i[e];
-      select[e].air      = select_air_i[e];
+      params[e].flux_ref   = flux_ref_i[e];
+      select[e].air        = select_air_i[e];
+      gains[e].edge_gain   = edge_gain_i[e];
+      gains[e].corner_gain = corner_gain_i[e];
     end
   end
 

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from pmd_model import arith
 from test_log import log_q20
 
 SEED = 7
@@ -13,9 +14,14 @@ BINS = 4  # taken from the DUT at reset
 SEQ_W = 4  # taken from the DUT at reset
 VIEW_PIXELS = 40
 TABLE_AIR = 1
+FLAG_STARVED = 0
 FLAG_REPLACED = 2
 FLAG_UNREPLACEABLE = 3
 FLAG_PADDED = 5
+DIFF_W = 25
+GAIN_W = 16
+COUNT_MAX = (1 << 20) - 1
+SHARED_MAX = (1 << arith.SHARED_WIDTH) - 1
 
 
 def rnd(v, s):
@@ -64,6 +70,136 @@ def badpix_model(pixels, xs, bad):
     return result
 
 
+def pack_signed(values, width):
+    mask = (1 << width) - 1
+    return sum((v & mask) << (width * b) for b, v in enumerate(values))
+
+
+# CHARGE SHARING
+def random_gains(rng, epoch):
+    """Edge and corner gains of every bin: epoch 0 large and positive, epoch 1 of both signs."""
+    if epoch == 0:
+        edge = [rng.choice((32767, 32767, rng.randint(16384, 32767))) for _ in range(BINS)]
+        corner = [rng.choice((32767, rng.randint(16384, 32767))) for _ in range(BINS)]
+    else:
+        edge = [rng.choice((-32768, 32767, 0, rng.randint(-32768, 32767))) for _ in range(BINS)]
+        corner = [rng.choice((-32768, -1, rng.randint(-32768, 32767))) for _ in range(BINS)]
+    return edge, corner
+
+
+def boundary_sums(rng, m, edge_gain, corner_gain):
+    """Neighbour sums (E, C) that put t of one bin at 2^22 - 1 or one step either side of it,
+    or None when these gains cannot reach it."""
+    if edge_gain <= 0 or corner_gain <= 0:
+        return None
+    target = SHARED_MAX + rng.choice((-1, 0, 0, 1, 2))
+    for _ in range(50):
+        edge_sum = rng.randint(3 * COUNT_MAX, 4 * COUNT_MAX)
+        edge_diff = edge_sum - 4 * m
+        rest = ((target - m) << arith.GAIN_SHIFT) - edge_gain * edge_diff
+        guess = rest // corner_gain
+        for corner_diff in range(guess - 2, guess + 3):
+            corner_sum = corner_diff + 4 * m
+            if not 0 <= corner_sum <= 4 * COUNT_MAX:
+                continue
+            if m + arith.rnd(edge_gain * edge_diff + corner_gain * corner_diff,
+                             arith.GAIN_SHIFT) == target:
+                return edge_sum, corner_sum
+    return None
+
+
+def sharing_bin(rng, style, edge_gain, corner_gain):
+    """Corrected count m and neighbour sums (E, C) of one bin, the sums as four neighbours give them."""
+    if style == "flat":
+        m = rng.randint(1, COUNT_MAX)
+        return m, 4 * m, 4 * m
+    if style == "bright":
+        m = rng.randint(1, 1 << rng.randint(1, 16))
+        return m, rng.randint(4 * COUNT_MAX - 4096, 4 * COUNT_MAX), rng.randint(0, 4 * COUNT_MAX)
+    if style == "dark":
+        m = rng.randint(1 << 18, COUNT_MAX)
+        return m, rng.randint(0, 4096), rng.randint(0, 4 * COUNT_MAX)
+    if style == "boundary":
+        m = rng.randint(1, 1 << 16)
+        sums = boundary_sums(rng, m, edge_gain, corner_gain)
+        if sums is not None:
+            return (m,) + sums
+    m = rng.choice((0, rng.randint(1, 30), rng.randint(1, COUNT_MAX)))
+    return m, rng.randint(0, 4 * COUNT_MAX), rng.randint(0, 4 * COUNT_MAX)
+
+
+def make_sharing_views(rng, count, max_ppv, gains, bad):
+    """Views as the neighbour unit hands them on: with charge sharing on, every pixel carries
+    its differences, which are zero for a bad pixel or a pad."""
+    views = make_views(rng, count, max_ppv)
+    for view in views:
+        view["correct"] = int(rng.random() < 0.8)
+        edge_gains, corner_gains = gains[view["epoch"]]
+        for pixel in view["pixels"]:
+            pixel["correct"] = view["correct"]
+            pixel["edge_diff"] = [0] * BINS
+            pixel["corner_diff"] = [0] * BINS
+            padded = (pixel["flags"] >> FLAG_PADDED) & 1
+            if not view["correct"] or padded:
+                continue
+            style = rng.choice(("flat", "bright", "bright", "dark", "boundary", "boundary", "random"))
+            for b in range(BINS):
+                m, edge_sum, corner_sum = sharing_bin(rng, style, edge_gains[b], corner_gains[b])
+                pixel["count"][b] = m
+                pixel["starved"][b] = 1 if m == 0 else int(rng.random() < 0.05)
+                if not bad[view["epoch"]][pixel["index"]]:
+                    pixel["edge_diff"][b] = edge_sum - 4 * m
+                    pixel["corner_diff"][b] = corner_sum - 4 * m
+    return views
+
+
+def sharing_model(view, pixel, air, flux_ref, gains, tally):
+    """Line values and flags of one pixel from the reference model, and a tally of the clamps."""
+    norm = arith.flux_norm(view["flux"], flux_ref)
+    flags = pixel["flags"]
+    if not pixel.get("correct"):
+        xs = [arith.line_integral(air[b], pixel["count"][b], norm, pixel["starved"][b])
+              for b in range(BINS)]
+        return xs, flags
+    edge_gains, corner_gains = gains
+    xs = []
+    empty = False
+    for b in range(BINS):
+        m = pixel["count"][b]
+        edge_diff = pixel["edge_diff"][b]
+        corner_diff = pixel["corner_diff"][b]
+        t = arith.share_correct(m, edge_diff, corner_diff, edge_gains[b], corner_gains[b])
+        raw = m + arith.rnd(edge_gains[b] * edge_diff + corner_gains[b] * corner_diff,
+                            arith.GAIN_SHIFT)
+        if raw > SHARED_MAX:
+            tally["top clamp"] += 1
+        elif raw == SHARED_MAX:
+            tally["top value"] += 1
+        elif raw < 0:
+            tally["bottom clamp"] += 1
+        empty = empty or t == 0
+        xs.append(arith.line_integral(air[b], t, norm, pixel["starved"][b] or t == 0))
+    if empty and not (flags >> FLAG_PADDED) & 1:
+        flags |= 1 << arith.FLAG_STARVED
+    return xs, flags
+
+
+def replaced_rows(pixels, xs, flags, bad):
+    """Bad-pixel replacement of the reference model, one row at a time."""
+    result = []
+    start = 0
+    for k, pixel in enumerate(pixels):
+        if not pixel["row_end"]:
+            continue
+        row = range(start, k + 1)
+        padded = [bool((pixels[i]["flags"] >> FLAG_PADDED) & 1) for i in row]
+        values, replace_flags = arith.replace_row([xs[i] for i in row],
+                                                  [bool(bad[pixels[i]["index"]]) for i in row], padded)
+        result += [(v, flags[i] | f) for i, v, f in zip(row, values, replace_flags)]
+        start = k + 1
+    return result
+
+
 def make_views(rng, count, max_ppv):
     views = []
     for _ in range(count):
@@ -98,8 +234,9 @@ async def reset(dut):
     dut.rst_ni.value = 0
     for name in ("in_valid_i", "out_ready_i", "table_write_valid_i", "in_index_i", "in_row_end_i",
                  "in_view_first_i", "in_view_last_i", "in_epoch_i", "in_flags_i", "in_bad_i", "in_seq_i",
-                 "in_flux_i", "in_starved_i", "in_count_i", "table_id_i", "table_copy_i", "table_addr_i",
-                 "table_data_i", "select_air_i", "flux_ref_i"):
+                 "in_flux_i", "in_starved_i", "in_count_i", "in_correct_i", "in_edge_diff_i",
+                 "in_corner_diff_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i",
+                 "select_air_i", "flux_ref_i", "edge_gain_i", "corner_gain_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk_i)
@@ -135,10 +272,16 @@ def drive_pixel(dut, view, p):
     dut.in_flux_i.value = view["flux"] if p["view_first"] else 0
     dut.in_starved_i.value = sum(s << b for b, s in enumerate(p["starved"]))
     dut.in_count_i.value = sum(c << (20 * b) for b, c in enumerate(p["count"]))
+    dut.in_correct_i.value = p.get("correct", 0)
+    dut.in_edge_diff_i.value = pack_signed(p.get("edge_diff", [0] * BINS), DIFF_W)
+    dut.in_corner_diff_i.value = pack_signed(p.get("corner_diff", [0] * BINS), DIFF_W)
 
 
-async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wait_row_end=False):
-    rng = random.Random(SEED)
+async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wait_row_end=False,
+                    sharing=None):
+    """Views through both stages against a model: the formulas of this file, or with sharing set
+    (a dict that collects the clamp tally) charge-sharing views against the reference model."""
+    rng = random.Random(SEED + (1 if sharing is not None else 0))
     await reset(dut)
     sel_air = [0, 1]
     sel_bad = [1, 0]
@@ -146,8 +289,16 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
     flux_ref = [rng.randint(1, 1 << 20), rng.randint(1, (1 << 32) - 1)]
     dut.flux_ref_i.value = flux_ref[0] | (flux_ref[1] << 32)
     air, bad = await load_tables(dut, rng, max_ppv)
+    gains = [([0] * BINS, [0] * BINS)] * 2
+    if sharing is not None:
+        gains = [random_gains(rng, e) for e in range(2)]
+    dut.edge_gain_i.value = pack_signed(gains[0][0] + gains[1][0], GAIN_W)
+    dut.corner_gain_i.value = pack_signed(gains[0][1] + gains[1][1], GAIN_W)
 
-    views = make_views(rng, views_count, max_ppv)
+    if sharing is None:
+        views = make_views(rng, views_count, max_ppv)
+    else:
+        views = make_sharing_views(rng, views_count, max_ppv, gains, [bad[sel_bad[e]] for e in range(2)])
     for v in views:
         for p in v["pixels"]:
             p["bad"] = bad[sel_bad[v["epoch"]]][p["index"]]
@@ -156,9 +307,16 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
     expected = []
     for v in views:
         e = v["epoch"]
-        xs = [line_model(v, p, air[sel_air[e]], flux_ref[e]) for p in v["pixels"]]
+        if sharing is None:
+            xs = [line_model(v, p, air[sel_air[e]], flux_ref[e]) for p in v["pixels"]]
+            replaced = badpix_model(v["pixels"], xs, bad[sel_bad[e]])
+        else:
+            lines = [sharing_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e], sharing)
+                     for p in v["pixels"]]
+            xs = [x for x, _ in lines]
+            replaced = replaced_rows(v["pixels"], xs, [f for _, f in lines], bad[sel_bad[e]])
         expected_line += xs
-        for (x, flags), p in zip(badpix_model(v["pixels"], xs, bad[sel_bad[e]]), v["pixels"]):
+        for (x, flags), p in zip(replaced, v["pixels"]):
             expected.append((p, e, x, flags))
 
     sent = 0
@@ -229,3 +387,12 @@ async def test_throughput(dut):
         gap = accept[k] - accept[k - 1]
         want = BINS + (2 if stream[k]["view_first"] else 0)
         assert gap == want, f"pixel {k} accepted {gap} cycles after the previous, expected {want}"
+
+
+@cocotb.test()
+async def test_charge_sharing(dut):
+    """Charge-sharing products with gains of both signs, t clamped at 0 and at 2^22 - 1."""
+    tally = {"top clamp": 0, "top value": 0, "bottom clamp": 0}
+    await run_chain(dut, 80, 70, 40, VIEW_PIXELS, sharing=tally)
+    dut._log.info("charge-sharing sums: %s", tally)
+    assert all(tally.values()), f"a clamp case was never driven: {tally}"
