@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from release_rule import ReleaseChecker, release_window, scripted_run
+
 SEED = int(os.environ.get("PMD_SEED", "20261220"))
 CORR_W = 20
 SUM_W = 22
@@ -33,11 +35,9 @@ class Build:
 
 
 # REFERENCE
-def last_neighbour(p, row_pixels, ppv):
-    """Index of the last pixel that the hold rule makes pixel p wait for."""
-    if p % row_pixels == row_pixels - 1:
-        return min(p + row_pixels, ppv - 1)
-    return min(p + row_pixels + 1, ppv - 1)
+def quiet_limit(build):
+    """Idle cycles with the output ready after which no due pixel may still be held."""
+    return 8 * (build.row_max + 2) + 100
 
 
 def differences(view, bad, bins):
@@ -254,6 +254,10 @@ class Bench:
         self.force_ready = False
         self.stall_until = 0
         self.stall_triggers = {}
+        self.pause_until = 0
+        self.pause_triggers = {}
+        self.release = ReleaseChecker(quiet_limit(build))
+        self.quiet_checks = 0
         self.cycle = 0
         self.last_progress = 0
         self.queued = 0
@@ -298,6 +302,8 @@ class Bench:
         self.emitted = 0
         self.accept_cycles = []
         self.stall_triggers = {}
+        self.pause_triggers = {}
+        self.release.reset()
         self.last_progress = self.cycle
 
     def drive_records(self):
@@ -349,11 +355,9 @@ class Bench:
         outputs = expected_outputs(view, bad, view.correct, self.build.bins)
         base = self.queued
         ppv = len(view.pixels)
+        self.release.expect_view(base, view.row_pixels, ppv, view.correct)
         for p, (pixel, out) in enumerate(zip(view.pixels, outputs)):
-            need = None
-            if view.correct:
-                need = base + last_neighbour(p, view.row_pixels, ppv)
-            record = {"view": view, "pixel": pixel, "out": out, "global": base + p, "need": need,
+            record = {"view": view, "pixel": pixel, "out": out, "global": base + p,
                       "copy": copy, "flux": view.pixels[0]["flux"] if p == 0 else None}
             self.pending.append(record)
         self.queued += ppv
@@ -363,6 +367,10 @@ class Bench:
     def stall_after(self, global_index, cycles):
         """Hold the output ready low for some cycles once the pixel is accepted."""
         self.stall_triggers[global_index] = cycles
+
+    def pause_after(self, global_index, cycles):
+        """Offer no pixel, with the output ready, for some cycles once the pixel is accepted."""
+        self.pause_triggers[global_index] = cycles
 
     # CYCLE
     def present(self, record):
@@ -418,7 +426,8 @@ class Bench:
         self.drive_records()
 
         # input, held until accepted
-        if self.presented is None and self.pending:
+        paused = self.cycle < self.pause_until
+        if self.presented is None and self.pending and not paused:
             if self.rng.randrange(100) < self.valid_percent:
                 self.presented = self.pending.popleft()
                 self.present(self.presented)
@@ -429,18 +438,24 @@ class Bench:
         # output ready
         if self.cycle < self.stall_until:
             ready = 0
-        elif self.force_ready:
+        elif self.force_ready or paused:
             ready = 1
         else:
             ready = int(self.rng.randrange(100) < self.ready_percent)
         dut.out_ready_i.value = ready
 
         await ReadOnly()
+        offered = self.presented is not None
         if self.presented is not None and int(dut.in_ready_o.value):
             self.accept(self.presented)
             self.presented = None
         if ready and int(dut.out_valid_o.value):
             self.check_output()
+        idle = not offered and ready
+        for text in self.release.end_cycle(self.cycle, idle):
+            self.error(text)
+        if idle and self.release.quiet == self.release.quiet_limit:
+            self.quiet_checks += 1
         await RisingEdge(dut.clk_i)
 
     def accept(self, record):
@@ -450,11 +465,15 @@ class Bench:
             view.first_accept = self.cycle
         self.accept_cycles.append(self.cycle)
         self.expected.append(record)
+        self.release.arrive(record["global"], self.cycle)
         self.accepted += 1
         self.last_progress = self.cycle
         stall = self.stall_triggers.pop(record["global"], None)
         if stall:
             self.stall_until = self.cycle + 1 + stall
+        pause = self.pause_triggers.pop(record["global"], None)
+        if pause:
+            self.pause_until = self.cycle + 1 + pause
 
     def check_output(self):
         dut = self.dut
@@ -486,9 +505,8 @@ class Bench:
                 wrong.append(f"flux got {flux} want {record['flux']}")
         if wrong:
             self.error(f"{label}: " + "; ".join(wrong))
-        if record["need"] is not None and self.accepted <= record["need"]:
-            self.error(f"{label} left at cycle {self.cycle} before pixel {record['need']} arrived "
-                       f"({self.accepted} accepted)")
+        for text in self.release.leave(record["global"], self.cycle):
+            self.error(f"{label}: {text}")
         record["out_at"] = self.cycle
         view.last_out = self.cycle
         self.records.append(record)
@@ -736,3 +754,65 @@ async def throughput_mode_on(dut):
         if period > 4.0:
             slow.append(f"{period:.3f} cycles a pixel at ROW_PIXELS {view.row_pixels}")
     assert not slow, "; ".join(slow)
+
+
+@cocotb.test()
+async def due_release_in_pauses(dut):
+    """Input pauses inside views: every pixel whose latest point has arrived leaves during the pause."""
+    bench = await start(dut, SEED + 6)
+    rng = bench.rng
+    build = bench.build
+    await load_both(bench, 0.15)
+    await bench.set_epoch(0, 1, 0)
+    await bench.set_epoch(1, 1, 1)
+    bench.valid_percent = 90
+    bench.ready_percent = 70
+    pause = bench.release.quiet_limit + 20
+    for _ in range(12):
+        view = random_view(rng, build, rng.randrange(2), wide_percent=0, max_rows=4)
+        ppv = len(view.pixels)
+        for p in sorted(rng.sample(range(ppv), min(ppv, 3))):
+            bench.pause_after(bench.queued + p, pause)
+        await bench.queue_view(view)
+    await bench.drain()
+    dut._log.info("%d pauses reached the idle limit", bench.quiet_checks)
+    bench.assert_clean("pauses")
+    assert bench.quiet_checks >= 12, f"only {bench.quiet_checks} pauses reached the idle limit"
+
+
+@cocotb.test()
+async def release_checker_scripted(dut):
+    """The release check on scripted units: releases as early or as late as allowed pass, and a
+    release before the earliest point or a due pixel held through a pause fail."""
+    dut._log.info("scripted units, no stimulus to the DUT")
+    views = [(8, 8, True), (1, 4, True), (4, 11, True), (6, 6, False), (3, 1, True), (4, 7, True),
+             (8, 3, True), (2, 9, True)]
+    gaps = {7: 30, 15: 30, 30: 30}
+
+    early, arrivals, leaves = scripted_run(views, lambda earliest, latest, own: earliest + 1, gaps)
+    assert not early, f"release at the earliest point refused: {early[:3]}"
+    late, _, _ = scripted_run(views, lambda earliest, latest, own: latest + 1, gaps)
+    assert not late, f"release at the latest point refused: {late[:3]}"
+
+    # In a view of one row the earliest point of pixel p is pixel p + 1, not the view's last pixel.
+    one_row = [release_window(p, 5, 5) for p in range(5)]
+    assert one_row == [(1, 4), (2, 4), (3, 4), (4, 4), (4, 4)], one_row
+    assert release_window(5, 4, 11) == (10, 10) and release_window(3, 4, 11) == (7, 8)
+    assert release_window(6, 4, 7) == (6, 6) and release_window(1, 4, 7) == (6, 6)
+
+    # the early unit lets pixels out before their latest point, in the view of one row too
+    before_latest = []
+    base = 0
+    for row_pixels, ppv, correct in views:
+        for p in range(ppv if correct else 0):
+            _, latest = release_window(p, row_pixels, ppv)
+            if leaves[base + p] < arrivals[base + latest]:
+                before_latest.append(base + p)
+        base += ppv
+    dut._log.info("early unit: %d pixels left before their latest point arrived", len(before_latest))
+    assert set(range(5)) <= set(before_latest), f"only pixels {before_latest} left early"
+
+    too_early, _, _ = scripted_run(views, lambda earliest, latest, own: max(own + 1, earliest), gaps)
+    assert any("before pixel" in text for text in too_early), "a release one cycle early passed"
+    held, _, _ = scripted_run(views, lambda earliest, latest, own: latest + 40, gaps)
+    assert any("still held" in text for text in held), "a due pixel held through a pause passed"
