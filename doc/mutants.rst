@@ -7,7 +7,8 @@ RTL in ``rtl/`` is never changed. A mutant is killed when the test reports a fai
 simulator logs a failed assertion or ``$error``, or the testbench watchdog fires. A build error
 or a wall-clock time-out is not a kill.
 
-The table is ``dv/mutants.tsv``. ``scripts/mutants.py draw`` wrote it and ``make mutants`` runs it.
+The table is ``dv/mutants.tsv``. ``scripts/mutants.py draw`` wrote its first 30 rows,
+``scripts/mutants.py draw-feature`` adds the rows of a feature, and ``make mutants`` runs them all.
 A single row runs with ``make mutant-<id>`` (for example ``make mutant-M07``).
 
 Drawing
@@ -42,6 +43,24 @@ fixed by a hash of the file name and line text, and the first that applies is ta
 Each row is checked by the unit test of its unit where the Makefile has one, and by a top-level
 test otherwise. Before the mutants run, every test also runs on an unchanged copy, so that a test
 that already fails is never counted as a kill.
+
+Feature draws
+~~~~~~~~~~~~~
+
+A feature that adds or changes units adds ten rows of its own, drawn from those units only. The
+draw uses the same candidate lines, classes, ``shuf`` stream and operators as the first draw, and
+takes five control and five data lines, one a unit on the first pass. Its rows are committed
+before any of them runs. The features, their units, seeds and first ids are listed in
+``FEATURE_DRAWS`` in the script, and ``scripts/mutants.py draw-feature <feature>`` draws the
+rows that are still missing, so a second run adds nothing. The rules of the first draw hold for
+these rows as well: a row leaves the table only when it does not build or its line is gone, its
+replacement is drawn with the next seed (``--seed``), and at most two rows of the whole table
+are waived.
+
+Charge-sharing compensation drew M34 to M43 with the seed ``pmd_charge_sharing_1`` from
+``pmd_neighbour``, ``pmd_log_norm``, ``pmd_log_unit``, ``pmd_badpix`` and ``pmd_ingress``, the
+units that it added or changed. A later feature adds its entry to ``FEATURE_DRAWS`` with its own
+seed and the next free id, and draws in the same way.
 
 Results
 -------
@@ -271,13 +290,86 @@ outcome in the table below.
      - ``admit_i || s_axis_tvalid_i``
      - unit.ingress
      - killed
+   * - M34
+     - ingress
+     - 277
+     - ``view_open_q       <= 1'b1;``
+     - ``view_open_q       <= 1'b0;``
+     - unit.ingress
+     - killed
+   * - M35
+     - badpix
+     - 84
+     - ``if (look_move) begin``
+     - ``if (!(look_move)) begin``
+     - unit.log_norm
+     - killed
+   * - M36
+     - neighbour
+     - 290
+     - ``!write_cycle_q && !flush_ready``
+     - ``write_cycle_q && !flush_ready``
+     - unit.neighbour
+     - killed
+   * - M37
+     - log_norm
+     - 305
+     - ``next_slot.kind == SLOT_BIN``
+     - ``next_slot.kind != SLOT_BIN``
+     - unit.log_norm
+     - killed
+   * - M38
+     - log_unit
+     - 136
+     - ``if (advance_i) begin``
+     - ``if (!(advance_i)) begin``
+     - unit.log_unit
+     - killed
+   * - M39
+     - ingress
+     - 67
+     - ``? header_word[FLUX_W-1:0] : header_word[VIEW_W+:FLUX_W]``
+     - ``? header_word[VIEW_W+:FLUX_W] : header_word[FLUX_W-1:0]``
+     - unit.ingress
+     - killed
+   * - M40
+     - neighbour
+     - 438
+     - ``write_cycle_q ? step_q.address : issue_step.address``
+     - ``write_cycle_q ? issue_step.address : step_q.address``
+     - unit.neighbour
+     - killed
+   * - M41
+     - log_unit
+     - 64
+     - ``leading_one = '0;``
+     - ``leading_one = '1;``
+     - miter
+     - equivalent
+   * - M42
+     - badpix
+     - 121
+     - ``{1'b0, left_q[b]}``
+     - ``{1'b1, left_q[b]}``
+     - unit.log_norm
+     - killed
+   * - M43
+     - log_norm
+     - 367
+     - ``x = '0;``
+     - ``x = '1;``
+     - unit.log_norm
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
 
-In all, 23 rows were killed by their first test and 3 by a test added for them, 3 were proved
-equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Three rows left
-the table:
+Of the first 30 rows, 23 were killed by their first test and 3 by a test added for them, 3 were
+proved equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Of the ten
+rows of charge-sharing compensation, 9 were killed by their first test and M41 was proved
+equivalent by a miter, so the table holds 40 rows with 1 waived. The first of those kills came
+from every test of the row's unit, ``test_charge_sharing`` of ``unit.log_norm`` and the release
+checks of ``unit.neighbour`` included. Three rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -321,6 +413,18 @@ Survivors
   (the default build) and BINS 6. Its correspondence lets the bin index and the starved flag it
   picks differ unless their stage holds a bin product.
 
+* M41 survived unit.log_unit. The default exponent is taken only by a zero input, so the mutant
+  gives a zero input the exponent 31 and a large log value where the original gives 0. The log
+  stage reads no log value of a zero input, because FLUX_REF is never 0, the flux operand is
+  forced to at least 1, and a bin whose log input is 0 is starved and leaves as 0xFFFF (the
+  count-rate correction starves a corrected count of 0, and the log stage starves t = 0). The
+  unit itself is not equivalent, so the miter of ``formal/mutants/m41/`` proves the log stage
+  ``pmd_log_norm`` with the mutated log unit equal to the original, at BINS 2 and 4 with
+  PIXELS_MAX 64. It assumes FLUX_REF above 0 and that a pixel without charge sharing has every
+  bin of count 0 starved, which the register block and the count-rate correction provide. Its
+  correspondence leaves the exponent and the log values behind it free while their stage holds
+  an invalid slot, a product or a starved bin.
+
 Miter proofs
 ------------
 
@@ -329,6 +433,10 @@ in for eqy. The runner builds a copy of ``rtl/`` with the fault applied to the r
 the module renamed with the suffix ``_mutant``. The harness in ``formal/mutants/<id>/`` holds the
 original as ``gold`` and the copy as ``mutant``, drives both from the same free inputs and the
 same reset, and asserts every output equal.
+
+Where the mutated unit can only be proved inside its parent (M41 in ``pmd_log_norm``), the runner
+also writes a copy of the parent, renamed with the suffix ``_mutant``, that instantiates the
+mutated unit.
 
 To make the proof inductive, the harness also asserts that each register of the two copies holds
 the same value, except for those that the fault can make differ where they are not read. For
@@ -339,17 +447,25 @@ states. That covers every start state they share, with the reset left free.
 SymbiYosys proves each miter by k-induction with depth 1 (the ``smtbmc`` engine with Bitwuzla).
 This is an unbounded proof, not a bounded check. Each register pair is an assertion of its own,
 because a single conjunction kept the solver from using the equalities and the multiplier
-comparison did not finish in ten minutes.
+comparison did not finish in ten minutes. The M41 miter maps the log table, a ROM, to logic
+before the proof, because the words of a ROM are free state in the induction step and the two
+copies could then read different table values.
 
 Each miter also runs against a control row, which is a fault in the same file that a test kills
-(M18 for M01 and M06 for M21). The control must not be proved, so that a harness that proves
-anything is caught. Both controls end with a failed induction step (status UNKNOWN), not with a
-trace from reset, so the control shows only that the harness does not prove a killed fault.
+(M18 for M01, M06 for M21 and M28 for M41). The control must not be proved, so that a harness
+that proves anything is caught. Every control ends with a failed induction step (status UNKNOWN),
+not with a trace from reset, so the control shows only that the harness does not prove a killed
+fault.
 
 The M21 miter does not cover BINS 2. There the slot after T2 is idle, so its count operand
 differs as well, and the induction step fails with the correspondence as written. A proof at
 BINS 2 would need that operand and the product to be free in idle slots, together with
 invariants that tie the gain stages to the schedule.
+
+The M41 miter runs at PIXELS_MAX 64, because its correspondence names every word of both air
+tables, and the air table is the only part of the log stage whose size follows PIXELS_MAX. It
+does not cover BINS 6. Its two builds took 155 and 338 seconds, and its control 122 and 151
+seconds, on a machine loaded by other jobs, so the row is the longest job of ``make mutants``.
 
 Known issues
 ------------

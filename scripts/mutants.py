@@ -848,7 +848,11 @@ def run_proof(build, row):
 # _mutant, and one SymbiYosys file named after the row. Its control row, a fault in the same file
 # that a test kills, must not be proved by the same miter, so that a harness that proves anything
 # is caught.
-MITER_CONTROLS = {"M01": "M18", "M21": "M06"}
+MITER_CONTROLS = {"M01": "M18", "M21": "M06", "M41": "M28"}
+
+# Where the mutated unit is proved inside the unit that instantiates it, the runner also writes a
+# copy of that parent, renamed with the suffix _mutant, that instantiates the mutated unit.
+MITER_PARENTS = {"M41": ["pmd_log_norm"]}
 
 
 def prepare_miter(folder, row, fault, harness):
@@ -868,6 +872,14 @@ def prepare_miter(folder, row, fault, harness):
         return None
     copy = folder / "rtl" / f"{top}_mutant.sv"
     copy.write_text(text)
+    for parent in MITER_PARENTS.get(row["id"], []):
+        text, renamed = re.subn(rf"^module {parent}\b", f"module {parent}_mutant",
+                                (ROOT / "rtl" / f"{parent}.sv").read_text(), count=1, flags=re.MULTILINE)
+        text, instances = re.subn(rf"^(\s*){top}(\s*#\s*\()", rf"\g<1>{top}_mutant\g<2>", text,
+                                  flags=re.MULTILINE)
+        if renamed != 1 or instances != 1:
+            return None
+        (folder / "rtl" / f"{parent}_mutant.sv").write_text(text)
     return copy
 
 
