@@ -39,10 +39,11 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` over the 97 top-level test runs of the CI list, and by ``make
-coverage COVERAGE_LIST=full`` over all 107 runs, at the default build and the BINS 2, BINS 6,
-LANES 4 and LANES 16 builds. Both give the table below, line for line. The ten runs of the full
-list reach no line, branch or cover point that the CI list misses.
+Measured by ``make coverage`` over the 116 top-level test runs of the CI list, at the default build
+and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with charge-sharing compensation.
+``make coverage COVERAGE_LIST=full`` has not been run again since the charge-sharing runs were
+added. Before them, the ten runs of the full list reached no line, branch or cover point that the
+CI list missed.
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +55,9 @@ list reach no line, branch or cover point that the CI list misses.
      - branches hit
      - %
    * - rtl/pmd_badpix.sv
-     - 53/53
+     - 49/49
      - 100.0
-     - 27/27
+     - 23/23
      - 100.0
    * - rtl/pmd_cal_fetch.sv
      - 50/50
@@ -109,24 +110,29 @@ list reach no line, branch or cover point that the CI list misses.
      - 180/182
      - 98.9
    * - rtl/pmd_ingress.sv
-     - 158/158
+     - 163/163
      - 100.0
-     - 63/64
+     - 60/61
      - 98.4
    * - rtl/pmd_log_norm.sv
-     - 72/72
-     - 100.0
-     - 37/37
-     - 100.0
+     - 135/136
+     - 99.3
+     - 68/69
+     - 98.6
    * - rtl/pmd_log_table.sv
      - 292/292
      - 100.0
      - 0/0
      - 100.0
    * - rtl/pmd_log_unit.sv
-     - 47/47
+     - 63/63
      - 100.0
-     - 19/19
+     - 21/21
+     - 100.0
+   * - rtl/pmd_neighbour.sv
+     - 304/304
+     - 100.0
+     - 126/126
      - 100.0
    * - rtl/pmd_out_pack.sv
      - 89/89
@@ -134,8 +140,8 @@ list reach no line, branch or cover point that the CI list misses.
      - 35/35
      - 100.0
    * - rtl/pmd_pkg.sv
-     - 14/14
-     - 100.0
+     - 14/16
+     - 87.5
      - 1/1
      - 100.0
    * - rtl/pmd_progress_check.sv
@@ -159,9 +165,9 @@ list reach no line, branch or cover point that the CI list misses.
      - 68/68
      - 100.0
    * - rtl/pmd_regs.sv
-     - 170/170
+     - 197/197
      - 100.0
-     - 31/31
+     - 45/45
      - 100.0
    * - rtl/pmd_reset_sync.sv
      - 5/5
@@ -184,25 +190,26 @@ list reach no line, branch or cover point that the CI list misses.
      - 20/20
      - 100.0
    * - rtl/pmd_view_seq.sv
-     - 57/57
+     - 59/59
      - 100.0
      - 27/27
      - 100.0
    * - total
-     - 1,929/1,930
-     - 99.9
-     - 887/890
-     - 99.7
+     - 2,342/2,346
+     - 99.8
+     - 1,053/1,057
+     - 99.6
 
-With all five models rebuilt, ``make -j2 coverage COVERAGE_LIST=full`` took 19 minutes on two
-cores (``taskset -c 0,1``) of a machine that was shared with other jobs. The time of the CI list
-under ``.ci/run`` is in the README.
+``make -j3 coverage``, with all five models rebuilt, took 54 minutes on a machine shared with
+other jobs (a load average of about 18 on 8 cores). The time of the CI list under ``.ci/run`` is
+in the README.
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 309, counting each lane and phase of every build.
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 319 in the CI list, counting
+each lane and phase of every build.
 
 .. list-table::
    :header-rows: 1
@@ -223,18 +230,30 @@ their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 309, countin
    * - pixel flags on output beats
      - 7
      - 7
-   * - trailer summary bits
-     - 6
-     - 6
+   * - trailer summary bits, ROW_WIDE included
+     - 7
+     - 7
    * - loader errors
      - 11
      - 11
+   * - charge sharing: a release by the lower-right neighbour and by the flush of a view, the
+       next view entering during a flush, an entry stall, a pixel with the mode off behind a
+       flush, a bad and a padded neighbour replaced, negative edge and corner gains
+     - 9
+     - 9
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
 
 The two-beat header abort can only occur below BINS 4, so it is hit by the
 BINS 2 runs.
+
+The charge-sharing points watch signals inside the neighbour unit and the log stage. The
+substitution points look at the right neighbour of the pixel that leaves the window, whose
+payload the unit keeps, so a bad or padded neighbour in another place of the window is not a
+point of its own. The entry stall is hit by ``neighbour.truncated_tail``, the two throughput runs
+with charge sharing and the charge-sharing soaks, and ROW_WIDE by ``neighbour.row_wide`` and the
+soaks.
 
 Exclusions
 ----------
@@ -259,6 +278,12 @@ The lines and branches still missed by ``make coverage`` are listed in ``uncover
   below 6 * 2^23 at every supported build. No input reaches this line, and we keep the saturation
   because the specification requires it.
 * ingress: the idle counter at its ceiling, which takes 2^24 idle cycles.
+* log stage: the top clamp of the charge-sharing step (two lines, one branch). A corrected count
+  stays below 2^19 because the rate gain is below 8, so no top-level input reaches it. The unit
+  test ``unit.log_norm`` reaches it (``test_charge_sharing``), but the unit tests are not part of
+  the figure.
+* package: ``column_width``, a constant function that runs only while the design elaborates and
+  has no exclusion yet (two lines).
 
 Differences from the simulator
 ------------------------------

@@ -45,7 +45,33 @@ module pmd_cover
     // lanes
     input logic [clog2_min1(CFG.LANES)-1:0] phase_i,
     input logic [            CFG.LANES-1:0] issue_i,
-    input logic [           REQUESTS_W-1:0] coef_request_i
+    input logic [           REQUESTS_W-1:0] coef_request_i,
+
+    // neighbour unit
+    input logic look_valid_i,
+    input logic look_correct_i,
+    input logic look_emit_i,
+    input logic look_window_i,
+    input logic look_view_last_i,
+    input logic input_issue_i,
+    input logic flush_issue_i,
+    input logic flush_emit_i,
+    input logic flush_pending_i,
+    input logic flush_last_i,
+    input logic entry_free_i,
+    input logic held_i,
+    input logic window_shift_i,
+    input logic step_read_middle_i,
+    input logic window_emit_i,
+    input logic centre_replaced_i,
+    input logic right_bad_i,
+    input logic right_padded_i,
+
+    // charge-sharing products of the log stage
+    input logic              log_issue_i,
+    input logic [       2:0] log_issue_kind_i,
+    input logic [GAIN_W-1:0] log_issue_gain_i,
+    input logic [DIFF_W-1:0] log_issue_factor_i
 );
 
   localparam int unsigned LANES = CFG.LANES;
@@ -53,10 +79,12 @@ module pmd_cover
   localparam int unsigned REQUEST_W = REQUESTS_W / LANES;
   localparam int unsigned FLAG_BASE = CFG.MATERIALS * OUT_W;
   localparam int unsigned PIXEL_FLAGS = 7;
-  localparam int unsigned SUMMARY_BITS = 6;
+  localparam int unsigned SUMMARY_BITS = 7;
   localparam int unsigned SUMMARY_BASE = VIEW_W + 16;
   localparam int unsigned LOAD_ERRORS = 11;
   localparam int unsigned STALL_W = 8;
+  localparam logic [2:0] SLOT_EDGE = 3'd3;
+  localparam logic [2:0] SLOT_CORNER = 3'd4;
 
   logic pixel_out;
   logic trailer_out;
@@ -153,6 +181,55 @@ module pmd_cover
     end
   end
 
+  // CHARGE SHARING
+  neighbour_release_lower_right :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) input_issue_i && look_emit_i);
+
+  neighbour_release_view_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_issue_i && flush_emit_i && flush_last_i);
+
+  neighbour_next_view_in_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) input_issue_i && flush_pending_i);
+
+  neighbour_entry_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      look_valid_i && look_correct_i && flush_pending_i && flush_last_i && !look_window_i &&
+      !look_view_last_i && !entry_free_i);
+
+  neighbour_mode_off_behind_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      look_valid_i && !look_correct_i && held_i && flush_pending_i);
+
+  // The right column's payload is valid only when its middle cell was read from the buffer.
+  logic right_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_read_q <= 1'b0;
+    end else if (window_shift_i) begin
+      right_read_q <= step_read_middle_i;
+    end
+  end
+
+  neighbour_bad_substituted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      window_emit_i && !centre_replaced_i && right_read_q && right_bad_i);
+
+  neighbour_pad_substituted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      window_emit_i && !centre_replaced_i && right_read_q && right_padded_i && !right_bad_i);
+
+  negative_edge_gain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      log_issue_i && log_issue_kind_i == SLOT_EDGE && log_issue_gain_i[GAIN_W-1] &&
+      log_issue_factor_i != '0);
+
+  negative_corner_gain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      log_issue_i && log_issue_kind_i == SLOT_CORNER && log_issue_gain_i[GAIN_W-1] &&
+      log_issue_factor_i != '0);
+
 endmodule
 
 bind pmd_top pmd_cover #(
@@ -161,31 +238,53 @@ bind pmd_top pmd_cover #(
     .REQUESTS_W  ($bits(coef_request)),
     .LOAD_ERROR_W($bits(load_error_code))
 ) u_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .s_axis_tvalid_i  (s_axis_tvalid),
-    .s_axis_tuser_i   (s_axis_tuser),
-    .s_axis_tready_i  (s_axis_tready),
-    .m_axis_tdata_i   (m_axis_tdata),
-    .m_axis_tlast_i   (m_axis_tlast),
-    .m_axis_tvalid_i  (m_axis_tvalid),
-    .m_axis_tready_i  (m_axis_tready),
-    .pad_start_i      (u_ingress.pad_start),
-    .pad_emit_i       (u_ingress.pad_emit),
-    .cut_take_i       (u_ingress.cut_take),
-    .orphan_take_i    (u_ingress.orphan_take),
-    .header_accept_i  (u_ingress.header_accept),
-    .gap_i            (u_ingress.gap),
-    .idle_fire_i      (u_ingress.idle_fire),
-    .flux_wait_i      (u_ingress.flux_wait_q),
-    .flux_abort_i     (u_ingress.flux_abort),
-    .commit_i         (u_view_seq.commit),
-    .view_active_i    (view_active),
-    .hold_header_i    (hold_header),
-    .hold_granted_i   (hold_granted),
-    .load_error_i     (load_error),
-    .load_error_code_i(load_error_code),
-    .phase_i          (phase),
-    .issue_i          (issue),
-    .coef_request_i   (coef_request)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .s_axis_tvalid_i   (s_axis_tvalid),
+    .s_axis_tuser_i    (s_axis_tuser),
+    .s_axis_tready_i   (s_axis_tready),
+    .m_axis_tdata_i    (m_axis_tdata),
+    .m_axis_tlast_i    (m_axis_tlast),
+    .m_axis_tvalid_i   (m_axis_tvalid),
+    .m_axis_tready_i   (m_axis_tready),
+    .pad_start_i       (u_ingress.pad_start),
+    .pad_emit_i        (u_ingress.pad_emit),
+    .cut_take_i        (u_ingress.cut_take),
+    .orphan_take_i     (u_ingress.orphan_take),
+    .header_accept_i   (u_ingress.header_accept),
+    .gap_i             (u_ingress.gap),
+    .idle_fire_i       (u_ingress.idle_fire),
+    .flux_wait_i       (u_ingress.flux_wait_q),
+    .flux_abort_i      (u_ingress.flux_abort),
+    .commit_i          (u_view_seq.commit),
+    .view_active_i     (view_active),
+    .hold_header_i     (hold_header),
+    .hold_granted_i    (hold_granted),
+    .load_error_i      (load_error),
+    .load_error_code_i (load_error_code),
+    .phase_i           (phase),
+    .issue_i           (issue),
+    .coef_request_i    (coef_request),
+    .look_valid_i      (u_neighbour.look_valid_q),
+    .look_correct_i    (u_neighbour.look_correct),
+    .look_emit_i       (u_neighbour.look_emit),
+    .look_window_i     (u_neighbour.look_window),
+    .look_view_last_i  (u_neighbour.look_q.tag.view_last),
+    .input_issue_i     (u_neighbour.input_issue),
+    .flush_issue_i     (u_neighbour.flush_issue),
+    .flush_emit_i      (u_neighbour.flush_emit),
+    .flush_pending_i   (u_neighbour.flush_pending_q),
+    .flush_last_i      (u_neighbour.flush_last_q),
+    .entry_free_i      (u_neighbour.entry_free),
+    .held_i            (u_neighbour.held_q != '0),
+    .window_shift_i    (u_neighbour.window_shift),
+    .step_read_middle_i(u_neighbour.step_q.read_middle),
+    .window_emit_i     (u_neighbour.window_emit_q),
+    .centre_replaced_i (u_neighbour.centre_replaced),
+    .right_bad_i       (u_neighbour.right_payload_q.bad),
+    .right_padded_i    (u_neighbour.right_payload_q.flags[FLAG_PADDED]),
+    .log_issue_i       (u_log_norm.advance && u_log_norm.issue),
+    .log_issue_kind_i  (u_log_norm.issue_kind),
+    .log_issue_gain_i  (u_log_norm.issue_gain),
+    .log_issue_factor_i(u_log_norm.issue_factor)
 );
