@@ -14,7 +14,6 @@ BINS = 4  # taken from the DUT at reset
 SEQ_W = 4  # taken from the DUT at reset
 VIEW_PIXELS = 40
 TABLE_AIR = 1
-FLAG_STARVED = 0
 FLAG_REPLACED = 2
 FLAG_UNREPLACEABLE = 3
 FLAG_PADDED = 5
@@ -88,7 +87,7 @@ def random_gains(rng, epoch):
 
 
 def boundary_sums(rng, m, edge_gain, corner_gain):
-    """Neighbour sums (E, C) that put t of one bin at 2^22 - 1 or one step either side of it,
+    """Neighbour sums (E, C) that put the unclamped t of one bin between 2^22 - 2 and 2^22 + 1,
     or None when these gains cannot reach it."""
     if edge_gain <= 0 or corner_gain <= 0:
         return None

@@ -1,5 +1,3 @@
-"""Release window of a held pixel, checked at the ports of the neighbour unit."""
-
 from pmd_model import arith
 
 
