@@ -65,10 +65,11 @@ seed and the next free id, and draws in the same way.
 Results
 -------
 
-``make mutants`` took 124 seconds on 8 cores with six runs at a time, the two miter proofs
-included, and has taken up to 350 seconds while other simulations loaded the machine. With two
-runs at a time (``make mutants MUTANTS_JOBS=2``) it took 521 seconds and gave every row the
-outcome in the table below.
+``make mutants MUTANTS_JOBS=3`` ran all 40 rows in 743 seconds with three runs at a time, on 8
+cores shared with other jobs (a load average of 9 to 17), and gave every row the outcome in the
+table below. The miters of M41 and M21 took 239 and 228 seconds of it. Before the rows of
+charge-sharing compensation, the 30 rows took 124 seconds on 8 cores with six runs at a time and
+521 seconds with two.
 
 .. list-table::
    :header-rows: 1
@@ -464,8 +465,8 @@ invariants that tie the gain stages to the schedule.
 
 The M41 miter runs at PIXELS_MAX 64, because its correspondence names every word of both air
 tables, and the air table is the only part of the log stage whose size follows PIXELS_MAX. It
-does not cover BINS 6. Its two builds took 155 and 338 seconds, and its control 122 and 151
-seconds, on a machine loaded by other jobs, so the row is the longest job of ``make mutants``.
+does not cover BINS 6. Its builds run in parallel, then those of its control, and the row is
+the longest job of ``make mutants``.
 
 Known issues
 ------------
