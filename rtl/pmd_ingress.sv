@@ -539,6 +539,71 @@ module pmd_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s_axis_tvalid_i && s_axis_tuser_i && hold_header_i |-> !s_axis_tready_o)
   else $error("header accepted during a header hold");
+
+  // PROGRESS
+  // A pixel beat waits only for the output register. A beat held for any other reason sees its
+  // handshake or a pixel handed on within two cycles more than the longest output stall so far,
+  // not counting the cycles in which a header hold or a low admit keeps it. The proof bounds
+  // both stalls at 3 cycles.
+  logic [31:0] pix_stall_run_q;
+  logic [31:0] rec_stall_run_q;
+  logic [31:0] stall_max_q;
+  logic [31:0] stall_seen;
+  logic [31:0] pixel_wait_q;
+  logic [31:0] beat_gap_q;
+  logic        pix_stalled;
+  logic        rec_stalled;
+  logic        beat_waiting;
+  logic        pixel_waiting;
+  logic        beat_gap_counted;
+  logic        handed_on;
+
+  assign pix_stalled = pix_valid_o && !pix_ready_i;
+  assign rec_stalled = rec_valid_o && !rec_ready_i;
+  assign beat_waiting = s_axis_tvalid_i && !s_axis_tready_o;
+  assign pixel_waiting = beat_waiting && admit_i && !s_axis_tuser_i;
+  assign beat_gap_counted = beat_waiting && admit_i && !(s_axis_tuser_i && hold_header_i);
+  assign handed_on = pix_valid_o && pix_ready_i;
+
+  always_comb begin
+    stall_seen = stall_max_q;
+    if (pix_stalled && pix_stall_run_q >= stall_seen) begin
+      stall_seen = pix_stall_run_q + 1;
+    end
+    if (rec_stalled && rec_stall_run_q >= stall_seen) begin
+      stall_seen = rec_stall_run_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pix_stall_run_q <= '0;
+      rec_stall_run_q <= '0;
+      stall_max_q     <= '0;
+      pixel_wait_q    <= '0;
+      beat_gap_q      <= '0;
+    end else begin
+      pix_stall_run_q <= pix_stalled ? pix_stall_run_q + 1 : '0;
+      rec_stall_run_q <= rec_stalled ? rec_stall_run_q + 1 : '0;
+      stall_max_q     <= stall_seen;
+      pixel_wait_q    <= pixel_waiting ? pixel_wait_q + 1 : '0;
+      if (!beat_waiting || !admit_i || handed_on) begin
+        beat_gap_q <= '0;
+      end else if (beat_gap_counted) begin
+        beat_gap_q <= beat_gap_q + 1;
+      end
+    end
+  end
+
+  pixel_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_waiting |-> pixel_wait_q < pix_stall_run_q + 1)
+  else $error("pixel beat held for %0d cycles", pixel_wait_q + 1);
+
+  beat_gap_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_gap_counted && !handed_on |-> beat_gap_q < stall_seen + 2)
+  else $error("beat held %0d cycles with nothing handed on", beat_gap_q + 1);
 `endif
 
 endmodule
