@@ -814,7 +814,7 @@ module pmd_neighbour
   // Every pixel taken is kept until it leaves, with the cycle in which it became due: its own
   // handshake without charge sharing, and otherwise the handshake of pixel p + ROW_PIXELS + 1 or
   // of the view's last pixel, whichever comes first. The bounds are those of the formal harness,
-  // whose proof runs at ROW_MAX 4 and R = 3 only.
+  // whose proofs run at ROW_MAX 4 with R = 3 and R = 7 only.
   localparam int unsigned ARRIVAL_DEPTH = (ROW_MAX << 2) + 8;
   localparam int unsigned DUE_WAIT_BASE = (ROW_MAX << 2) + 12;
   localparam int unsigned DUE_WAIT_STALLS = (ROW_MAX << 1) + 4;
@@ -906,6 +906,11 @@ module pmd_neighbour
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handshake |-> arrived_q - departed_q < ARRIVAL_DEPTH)
   else $error("more pixels inside the unit than the order check tracks");
+
+  pixels_inside_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrived_q - departed_q <= (ROW_MAX << 1) + ROW_MAX + 6)
+  else $error("%0d pixels inside the unit", arrived_q - departed_q);
 
   output_had_arrival :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_take |-> departed_q != arrived_q)
