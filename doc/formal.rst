@@ -19,7 +19,9 @@ proved with the properties.
 Proofs
 ------
 
-Run times are wall-clock seconds of one ``make formal`` run on one core.
+Run times are the wall-clock seconds of each task in one ``make -j3 formal`` run on the shared
+eight-core machine, with other jobs beside it (load average 7 to 11). SymbiYosys runs the tasks
+of one job side by side.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +44,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - a lane starts a pixel only on its own phase, and no two lanes address one bank in a cycle
      - LANES 4 and 8
      - abc pdr, unbounded
-     - 21
+     - 19 and 57
    * - ``ingress`` (bins2, bins3, bins4, default)
      - pmd_ingress
      - each accepted header yields exactly PIXELS_PER_VIEW pixel or pad emissions and then one
@@ -52,7 +54,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        held while stalled
      - PIXELS_MAX 256 at BINS 2, 3 and 4, and the default build
      - smtbmc, induction depth 1, unbounded
-     - 6
+     - 9 to 20
    * - ``out_pack``
      - pmd_out_pack
      - pixel beats leave in sequence order, each result leaves exactly once, no result
@@ -60,21 +62,21 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        beats of its view, and output data is stable while TVALID is high and TREADY low
      - LANES 4, BINS 2, PIXELS_MAX 256
      - smtbmc, induction depth 2, unbounded
-     - 5
+     - 7
    * - ``credits``
      - pmd_distrib, pmd_horner_array, pmd_out_pack
      - free credits plus pixels in lanes plus occupied reorder entries plus the pixel beat on the
        output equal 2 x LANES in every cycle, and no pixel issues without a credit
      - LANES 4, BINS 2, MAX_DEGREE 2, PIXELS_MAX 256, GROUPS 4
      - smtbmc, induction depth 2, unbounded
-     - 27
+     - 57
    * - ``progress``
      - pmd_distrib, pmd_horner_array, pmd_out_pack
      - with TREADY high, a pixel leaves at most ROUNDS(MAX_DEGREE) x LANES + 4 x LANES +
        COEF_LATENCY + 7 cycles after its issue to a lane
      - as ``credits``
      - smtbmc, induction depth 2, unbounded
-     - 37
+     - 72
    * - ``input_wait``
      - pmd_distrib, pmd_horner_array, pmd_out_pack
      - with TREADY high, a pixel is issued to a lane at most MAP_LATENCY + 4 x (ROUNDS(MAX_DEGREE)
@@ -82,7 +84,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        queue at most ahead of it
      - as ``credits``
      - smtbmc, induction depth 2, unbounded
-     - 31
+     - 52
    * - ``loader`` (prove)
      - pmd_cal_loader, pmd_cal_fetch, pmd_cal_sink, pmd_cal_groups
      - at most four bursts outstanding; every AR is at most 16 beats, crosses no 4 KB page and
@@ -91,7 +93,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        of its last owed beat with nothing owed
      - GROUPS 4, PIXELS_MAX 256
      - smtbmc, induction depth 1, unbounded
-     - 15
+     - 20
    * - ``view_seq`` (prove, loader)
      - pmd_view_seq, alone and with the real loader
      - no RATE, AIR, BAD or MAP copy is written while an epoch that selects it is active or has
@@ -102,7 +104,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        is pending
      - GROUPS 4, PIXELS_MAX 256
      - smtbmc, induction depth 1, unbounded
-     - 25
+     - 4 and 20
    * - ``rate_corr_progress``
      - pmd_rate_corr
      - with the output stalled at most R cycles in a row, a held input waits at most R + 1
@@ -110,7 +112,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        pixels leave in order
      - BINS 2, PIXELS_MAX 256, R = 3
      - abc pdr, unbounded
-     - 70
+     - 96
    * - ``log_norm_progress``
      - pmd_log_norm with pmd_log_unit
      - as ``rate_corr_progress``, with an input wait of at most 2R + 1 cycles (a view's first
@@ -118,7 +120,7 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        off and once with it on for every pixel (tasks ``prove_off`` and ``prove_on``)
      - as ``rate_corr_progress``
      - abc pdr, unbounded
-     - 90 and 137
+     - 245 and 503
    * - ``badpix_progress``
      - pmd_badpix
      - as ``rate_corr_progress``, with an input wait of at most R cycles and a latency of at
@@ -126,41 +128,77 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
        its right neighbour
      - as ``rate_corr_progress``
      - abc pdr, unbounded
-     - 10
-   * - ``neighbour_bounded`` (bmc, cover)
+     - 14
+   * - ``neighbour`` (reads, order)
      - pmd_neighbour
      - the i-th pixel out is the i-th pixel in (index, row end, view first and last, epoch,
        flags and starved bits of a watched pixel), no pixel leaves that has not entered, at most
        3 x ROW_MAX + 6 pixels are inside, and every line-buffer and payload read finds an entry
-       that the reading view wrote. The cover task reaches 2 x ROW_MAX pixels inside, a flush
-       read while the next view enters, and a watched pixel released after its window is full.
+       that the reading view wrote
      - ROW_MAX 4, BINS 2, LANES 4, PIXELS_MAX 256, R = 3
-     - abc bmc3, depth 15 (bounded); cover smtbmc, depth 20
-     - 35
-   * - ``neighbour_unbounded`` (reads, order, progress), outside CI
+     - smtbmc, induction depth 2, unbounded
+     - 30 and 68
+   * - ``neighbour_progress`` (progress, progress_r7)
      - pmd_neighbour
-     - the rules of ``neighbour_bounded``, and with the output stalled at most R cycles in a row,
-       an input waits at most 4 x ROW_MAX + 12 + (2 x ROW_MAX + 4) x R cycles (64 at the proof
-       size) and a pixel leaves at most 8 x ROW_MAX + 16 + 4 x ROW_MAX x R cycles (96) after it
-       is due
-     - as ``neighbour_bounded``
+     - with the output stalled at most R cycles in a row, an input waits at most 4 x ROW_MAX +
+       12 + (2 x ROW_MAX + 4) x R cycles and a pixel leaves at most 8 x ROW_MAX + 16 + 4 x
+       ROW_MAX x R cycles after it is due, whatever the charge-sharing mode of each view: 64 and
+       96 cycles at R = 3, and 112 and 160 at R = 7
+     - as ``neighbour``, with R = 3 and R = 7
+     - smtbmc, induction depth 2, unbounded
+     - 77 and 153
+   * - ``ingress_progress`` (bins2, bins4, default)
+     - pmd_ingress
+     - with the pixel output and the record output each stalled at most R cycles in a row, a
+       pixel beat waits at most R cycles for its handshake, and any beat waits at most R + 2
+       cycles for its handshake or for the next pixel or pad handed on, not counting the cycles
+       in which the ingress is disabled or a header hold keeps a header. Both are also proved
+       in the form that the simulation checks, against the current pixel stall and the longest
+       stall seen so far.
+     - PIXELS_MAX 256 at BINS 2 and 4, and the default build, R = 3
      - abc pdr, unbounded
-     - no answer, stopped after 630 s
+     - 9 to 11
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
      - as above
      - smtbmc cover, depth 30
-     - 20
+     - 15 to 127
+   * - ``ingress_progress`` (cover tasks)
+     - as above
+     - both bounds are reached exactly
+     - BINS 2 and 4
+     - smtbmc cover, depth 20
+     - 13 and 14
+   * - ``neighbour`` (cover)
+     - as above
+     - 2 x ROW_MAX pixels inside, a flush read while the next view enters, a watched pixel
+       released after its window is full, an input wait of 12 cycles and a latency of 12 cycles
+       after due
+     - as above
+     - smtbmc cover, depth 20
+     - 76
    * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
      - as above
      - every checked case is reachable (views with pads and cuts, four bursts outstanding, a
        drain with three bursts, an epoch change during a view, a live-group write)
      - as above
      - smtbmc cover, depth 20 to 30
-     - 20
+     - 6 to 37
 
-``make formal`` took about 3 min in all.
+``make -j3 formal`` took 563 s (9.4 min) in all, most of it the ``prove_on`` task of
+``log_norm_progress``.
+
+The neighbour proofs close by induction because the harness follows every pixel that the unit
+holds. It keeps the input position of the window sequencer, the flush in progress, the number
+of pixels still owed an emitting step, the age of the view that wrote each line-buffer and
+payload entry, and the place of the watched pixel (lookahead register, step, payload buffer,
+read data, window, result slot or output register) with its rank among the pixels ahead. The
+progress proofs add a potential for the lookahead pixel and for the watched pixel, a bound on
+the cycles each still needs, which drops by at least one in every cycle: an output stall uses
+up the stall allowance, an output handshake moves every pixel behind it up one place, and a
+cycle without an output pixel always issues, writes or lands a step. The proof then needs only
+that the potential fits within the bound when the wait starts or the pixel becomes due.
 
 Harness assumptions
 -------------------
@@ -184,14 +222,20 @@ the specification places on the environment or that the register file enforces.
 * The front-end progress proofs hold reset only in the first cycle. The input holds a pixel
   and its tag until the handshake, and the output may be stalled for at most R = 3 cycles in a
   row. Table writes and pixel data are free.
-* The neighbour proofs draw every view's ROW_PIXELS (1 to ROW_MAX), length, epoch, wide bit and
-  flux with its first pixel. The index steps by one within a view, ROW_END follows from
-  ROW_PIXELS and is set on the last pixel, and a view ends by PIXELS_MAX at the latest. A wide
-  view's row ends are free. The charge-sharing mode of an epoch holds while a view of that
-  epoch is open and while any of its pixels is inside. Flags, starved bits, counts, the BAD
-  select and table writes are free. A pixel with charge sharing is due at the handshake of pixel
-  p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and any other pixel at
-  its own handshake.
+* The neighbour proofs hold reset only in the first cycle and draw every view's ROW_PIXELS
+  (1 to ROW_MAX), length, epoch, wide bit and flux with its first pixel. The index steps by one
+  within a view, ROW_END follows from ROW_PIXELS and is set on the last pixel, and a view ends by
+  PIXELS_MAX at the latest. A wide view's row ends are free. The charge-sharing mode of an epoch
+  holds while a view of that epoch is open and while any of its pixels is inside, and is free
+  otherwise, so it may change between any two views. Flags, starved bits, counts, the BAD select
+  and table writes are free. The input holds a pixel until the handshake, and the output may be
+  stalled for at most R = 3 or R = 7 cycles in a row. A pixel with charge sharing is due at the
+  handshake of pixel p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and
+  any other pixel at its own handshake.
+* The ``ingress_progress`` proof holds reset only in the first cycle. A beat is held with its
+  TUSER and data until the handshake, as AXI4-Stream requires, and the rate corrector and the
+  packer each stall a valid output for at most R = 3 cycles in a row. Admit, the header hold,
+  the view sizes, the idle timeout and the data are free.
 * The ``progress`` proof holds TREADY high and assumes that the record of a view is present once
   a later pixel has reached the distributor, because the next header has closed the view by
   then.
@@ -211,31 +255,49 @@ Limits
   checked in simulation only (``neighbour.mode_change_between_views`` and the soak runs). Its
   cover task runs with the mode off, where the bounds are reached. With the mode on they were not
   reached within the cover depth of 30, so the bounds are looser there.
-* The neighbour unit's order, exactly-once delivery and line-buffer reads are proved in CI only
-  for the first 15 cycles after reset. The cover task first reaches 2 x ROW_MAX pixels inside at
-  step 15 and a flush read while the next view enters at step 16, so neither case lies inside
-  the bounded proof. The unbounded proofs and the progress bounds are the tasks of
-  ``neighbour_unbounded``, which ``make formal`` leaves out and ``make formal-long`` runs. None
-  of its three tasks gave an answer in 630 s on one core each, and an earlier run of the reads
-  task alone gave none in 30 min, so the unit's progress is not proved. In
-  simulation the assertions ``input_wait_bounded_stalls`` and ``latency_after_due`` check the
-  same bounds against the longest output stall seen. The bounds were chosen from the unit's
-  structure, not fitted to reached cases, and their formulas in ROW_MAX and R are not proved at
-  any other size.
+* The neighbour bounds are loose. A cover run at R = 3, outside the test suite, reached an input
+  wait of 24 cycles and a latency of 28 cycles after due, and neither 28 nor 32 cycles within
+  43 steps of reset, against the 64 and 96 proved. The bounds were chosen from the unit's
+  structure, not fitted to reached cases, and their formulas in ROW_MAX and R are proved at
+  ROW_MAX 4 with R = 3 and R = 7 only.
+* The assertions ``input_wait_bounded_stalls`` and ``latency_after_due`` of pmd_neighbour check
+  the same bounds in simulation with R taken as the longest output stall seen so far. A proof at
+  one R covers that check only while the longest stall seen is R, so the check is proved for
+  runs whose longest stall is 3 or 7 cycles, and is stricter than any proof for the others.
 * The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
   worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
   They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose
   unstalled input wait is set by the schedule (PERIOD - 1 and BINS + 1 cycles).
-* The bounds add up as follows. The input wait W(R) of a stage is the R of the stage upstream,
-  and the latencies add. With the distributor holding its input for at most 3 cycles, the
-  bad-pixel replacer holds its input for at most 3 cycles (proved) and a pixel leaves it within
-  12. The log stage, at R = 3, holds its input for at most 7 cycles and a pixel leaves it within
-  15. The rate corrector would then need R = 7, but it is proved only at R = 3, so the sum from
-  the input stream to the distributor is not closed.
-* The ingress has no progress proof. A beat taken at the input is offered at the ingress output
-  in the next cycle (``ingress`` proof), and it then waits for the rate corrector's ready only.
-  A header waits for the pads of a short view, for the record FIFO, and for ``hold_header``,
-  and none of this is bounded by a proof.
+* The bounds add up from the distributor back to the input stream. The input wait of a stage is
+  the R of the stage upstream, and the latencies add, each from the handshake at a stage's input
+  to the handshake at its output. With the distributor holding its input for at most 3 cycles,
+  which no proof states, the chain gives:
+
+  ================== ================ ===================== ========================
+  stage              R (output stall) input wait            latency
+  ================== ================ ===================== ========================
+  bad-pixel replacer 3                3 (proved)            12 (proved)
+  log stage          3                7 (proved)            15 (proved)
+  neighbour unit     7                112 (proved)          160 after due (proved)
+  rate corrector     112              113 (R + 1, open)     342 (3R + 6, open)
+  ingress            113              113 for a pixel beat  1 + 113
+  ================== ================ ===================== ========================
+
+  A pixel beat therefore waits at most 113 cycles at ``s_axis`` and reaches the distributor
+  input at most 114 + 342 + D + 160 + 15 + 12 = 643 + D cycles after its handshake, where D is
+  the time from its handshake at the neighbour unit until it is due (0 without charge sharing,
+  otherwise until pixel p + ROW_PIXELS + 1 or the view's last pixel arrives there). The sum is
+  not closed: the rate corrector is proved at R = 3 only, and its two entries are its formulas
+  evaluated at R = 112. Its bound under the neighbour unit's hold will be proved again after the
+  rate corrector's change. The ingress entries follow from its proof at R = 3 only by the same
+  formulas. A bad pixel inside a row adds its wait for the right neighbour, and the log stage's
+  entries hold for a fixed charge-sharing mode only.
+* A header waits for the pads of a short view, and every pixel or pad handed on restarts the
+  R + 2 cycle bound of ``ingress_progress``, so a header waits at most (n + 1) x (R + 2) + n
+  cycles, where n is the number of pixels and pads handed on meanwhile. That bound assumes that
+  the packer takes a record within R cycles. In the block it pops the record only when it loads
+  the view's trailer, so a header that finds the four-entry record FIFO full waits for the
+  output of the views before it, which no proof bounds.
 * A bad pixel inside a row waits in the bad-pixel replacer for its right neighbour, which the
   input stream decides. Its bound starts at the handshake of that neighbour.
 * The concurrent assertions ``input_wait_bounded`` and ``latency_bounded`` of pmd_rate_corr,
@@ -245,4 +307,5 @@ Limits
   runs.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
-* Liveness is proved only as the two bounds above. The ingress rules are safety properties.
+* Liveness is proved only as the bounds above. The rules of the ``ingress`` job are safety
+  properties, and the ingress's progress is the ``ingress_progress`` job.
