@@ -554,8 +554,9 @@ count-rate correction of the same pixel, and n_b the raw counts:
 
 Every spill is computed from the raw counts, whatever the flags of the bins.
 A raw bin that is starved or saturated gives and takes spills like any other
-bin and keeps its flag. |k_b| < 1, so |s_b| < 2^16 and the sum before the
-clamp lies in (-2^16, 2^17). Pads have zero counts, so their spills are 0.
+bin and keeps its flag. |k_b| <= 1, so |s_b| < 2^16 and the sum before the
+clamp lies in (-2^17, 2^18) when spills of either sign meet. Pads have zero
+counts, so their spills are 0.
 
 Charge-sharing compensation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1307,8 +1308,12 @@ Tables that a mode needs
 
 Each copy of RATE, AIR, BAD, MAP and PILEUP has a loaded bit, read in
 LOADED. A reset clears every bit. A descriptor clears the bit of the copy
-that it writes when its first write to that copy is made, and sets it when
-its CRC matches, so a copy left by an aborted list reads as not loaded. The
+that it writes once its checks before the image read (TYPE, ALIGN, GROUP,
+LENGTH and LIVE) have passed, at the point where a COEF descriptor clears
+its groups' valid bits, and sets it when its CRC matches. A copy left by a
+list that aborted during or after its image read therefore reads as not
+loaded, and a descriptor that fails an earlier check leaves the bit as it
+was. The
 verify pass of a quiesced list writes nothing and changes no bit, and its
 write pass clears and sets them like a normal list.
 

@@ -2,14 +2,16 @@ import struct
 import zlib
 
 import numpy as np
+import pytest
 
-from pmd_cal import (AIR, BAD, COEF, MAP, RATE, ListBuilder, air_image, bad_image, coef_image,
-                     descriptor, make_calibration, rate_image)
+from pmd_cal import (AIR, BAD, COEF, MAP, PILEUP, RATE, ListBuilder, air_image, bad_image,
+                     coef_image, descriptor, make_calibration, pile_up, pileup_image, pileup_table,
+                     rate_image)
 from pmd_cal import physics
 from pmd_cal.generate import rate_table
 from pmd_model import Config, Memory
-from pmd_model.arith import rate_gain
-from pmd_model.loader import decode_air, decode_bad, decode_coef, decode_rate
+from pmd_model.arith import pileup_correct, rate_gain, rate_segment
+from pmd_model.loader import decode_air, decode_bad, decode_coef, decode_pileup, decode_rate
 
 
 def test_rate_image_layout():
@@ -75,3 +77,85 @@ def test_calibration_set_is_consistent():
     assert all(0 <= s <= 15 for s in cal.out_shift)
     again = make_calibration(cfg, degree=2, group_count=3, seed=2)
     assert again.coefficients == cal.coefficients  # fixed seed, same set
+
+
+def test_pileup_image_layout():
+    cfg = Config()
+    table = [[(s * 16 + b, -(s * 16 + b) - 1) for b in range(1, 4)] for s in range(32)]
+    image = pileup_image(cfg, table)
+    assert len(image) == 256 * 3 == cfg.image_bytes(PILEUP)
+    # segment 3, bin 2 at byte 8 * (3 * 3 + 1)
+    assert struct.unpack_from("<2I", image, 80) == (50, 0xFFFFCD)
+    assert decode_pileup(cfg, image) == table
+    two = Config(BINS=2, PIXELS_MAX=256)
+    extremes = [[(-(1 << 23), (1 << 23) - 1)]] * 32
+    image = pileup_image(two, extremes)
+    assert len(image) == 256 and struct.unpack_from("<2I", image, 8 * 31) == (0x800000, 0x7FFFFF)
+    assert decode_pileup(two, image) == extremes
+
+
+def test_pileup_table_is_plausible():
+    for bins in (2, 4, 6):
+        cfg = Config(BINS=bins)
+        table = pileup_table(cfg, 12, seed=3)
+        assert len(table) == 32 and all(len(segment) == bins - 1 for segment in table)
+        p0 = np.array([[pair[0] for pair in segment] for segment in table]) / (1 << 23)
+        p1 = np.array([[pair[1] for pair in segment] for segment in table]) / (1 << 23)
+        assert np.all(p0[0] == 0)  # no spill at a zero total
+        assert p0.max() > 0.02 and p0.max() + p1.max() < 0.1 and p0.min() >= 0
+        # a few percent, rising over the first half of the table; bin 1 falls at its end
+        assert np.all(np.diff(p0[:16], axis=0) > 0)
+        assert (p1 > 0).any() and (p1[:, 0] < 0).any()
+        # the segments join: the end of one segment is the start of the next
+        assert np.all(np.abs(p0[:-1] + p1[:-1] - p0[1:]) <= 1.5 / (1 << 23))
+
+
+def test_strong_pileup_table_reaches_both_clamps():
+    cfg = Config()
+    table = pileup_table(cfg, 12, seed=5, strong=True)
+    rng = np.random.default_rng(2)
+    low = high = 0
+    for counts in rng.integers(0, 1 << 16, size=(400, 4)).tolist():
+        segment, dxf = rate_segment(sum(counts), 12)
+        r, top = pileup_correct(counts, table[segment], dxf)
+        high += any(top)
+        low += any(v == 0 and c > 0 for v, c in zip(r, counts))
+    assert high > 20 and low > 20
+    assert any(pair[0] == -(1 << 23) for segment in table for pair in segment)
+    assert any(pair[0] == (1 << 23) - 1 for segment in table for pair in segment)
+
+
+def test_calibration_with_pileup():
+    cfg = Config(BINS=3, PIXELS_MAX=256, MAX_DEGREE=2)
+    plain = make_calibration(cfg, degree=2, group_count=2, seed=4)
+    with_table = make_calibration(cfg, degree=2, group_count=2, seed=4, pileup="plausible")
+    assert PILEUP not in plain.images() and plain.pileup is None
+    images = with_table.images()
+    assert len(images[PILEUP]) == 512 and decode_pileup(cfg, images[PILEUP]) == with_table.pileup
+    # the table draws from its own generator: the rest of the set is unchanged
+    assert with_table.coefficients == plain.coefficients and with_table.air == plain.air
+    assert all(images[k] == plain.images()[k] for k in (RATE, AIR, BAD, MAP))
+    strong = make_calibration(cfg, degree=2, group_count=2, seed=4, pileup="strong")
+    assert strong.pileup != with_table.pileup
+    given = [[(1, -1)] * 2] * 32
+    assert make_calibration(cfg, degree=2, group_count=2, seed=4, pileup=given).pileup == given
+    with pytest.raises(ValueError):
+        make_calibration(cfg, degree=2, group_count=2, seed=4, pileup="weak")
+
+
+def test_pile_up_is_undone_by_the_correction():
+    cfg = Config()
+    table = pileup_table(cfg, 12, seed=8, strength=0.05)
+    rng = np.random.default_rng(6)
+    true = rng.integers(2000, 30000, size=(500, 4))
+    piled = pile_up(true, table, 12)
+    moved = np.abs(piled - true).max()
+    assert moved > 200  # the spills are of a visible size
+    fraction = max(p0 + max(p1, 0) for segment in table for p0, p1 in segment) / (1 << 23)
+    worst = 0
+    for row, original in zip(piled.tolist(), true.tolist()):
+        segment, dxf = rate_segment(sum(row), 12)
+        r, _ = pileup_correct(row, table[segment], dxf)
+        worst = max(worst, max(abs(a - b) for a, b in zip(r, original)))
+    # the correction is first order in k, so each of the two spills of a bin is off by k^2 n
+    assert worst <= 2 * fraction ** 2 * 30000 + 2 and worst < moved / 4

@@ -5,8 +5,9 @@ import pytest
 from pmd_model import Config
 from pmd_model import arith
 from pmd_model.arith import (FLAG_REPLACED, FLAG_UNREPLACEABLE, horner, line_integral, log_l,
-                             log_q412, log_tables, output_round, postorder, rate_correct, rate_gain,
-                             replace_row, rnd, sat, slot_schedule, usat)
+                             log_q412, log_tables, output_round, pileup_correct, postorder,
+                             rate_correct, rate_gain, rate_segment, replace_row, rnd, sat,
+                             slot_schedule, usat)
 
 REPLACED = 1 << FLAG_REPLACED
 UNREPLACEABLE = 1 << FLAG_UNREPLACEABLE
@@ -71,6 +72,204 @@ def test_rate_gain_saturates_and_usat():
     assert corrected == [rnd(((1 << 23) - 1) * 65535, 20)] == [524280]
     corrected, starved, _ = rate_correct([100], [(-(1 << 20), 0, 0)] * 32, 12, 0, 0xFFFF)
     assert corrected == [0] and starved == [True]  # a negative gain gives 0, so starved
+
+
+# PILE-UP CORRECTION
+FLAT = [(1 << 20, 0, 0)] * 32
+ONE = 1 << 23  # 1.0 in Q1.23
+
+
+def pileup_table(bins, entries):
+    """Zero PILEUP table with the given {(segment, b): (p0, p1)} entries."""
+    table = [[(0, 0)] * (bins - 1) for _ in range(32)]
+    for (segment, b), pair in entries.items():
+        table[segment][b - 1] = pair
+    return table
+
+
+def test_rate_segment():
+    # 40360 at RATE_SHIFT 12: segment 9, dx 3496, dxf 3496 << 4
+    assert rate_segment(40360, 12) == (9, 55936)
+    assert rate_segment(32 * 4096, 12) == (31, 4095 << 4)
+    assert rate_segment(7, 0) == (7, 0)
+    assert rate_segment(40, 0) == (31, 0)
+    assert rate_segment(65536 + 32768, 16) == (1, 32768)
+
+
+def test_pileup_spill_drives_a_bin_below_zero():
+    # raw (40000, 300, 50, 10), total 40360: segment 9, dxf 55936
+    table = pileup_table(4, {(9, 1): (83886, 8192), (9, 2): (-41943, 0), (9, 3): (0, -(1 << 16))})
+    # k1 = 83886 + rnd(8192 * 55936, 16) = 83886 + 6992 = 90878
+    # s1 = rnd(90878 * 40000, 23) = rnd(433.34) = 433
+    # s2 = rnd(-41943 * 300, 23) = floor(-1.4999986 + 0.5) = -1
+    # k3 = rnd(-65536 * 55936, 16) = -55936, s3 = rnd(-55936 * 50, 23) = floor(-0.3334 + 0.5) = 0
+    counts = [40000, 300, 50, 10]
+    r, top = pileup_correct(counts, table[9], 55936)
+    # r1 = 300 - 433 - 1 = -134 clamps at 0, r2 = 50 + 1 + 0
+    assert r == [40433, 0, 51, 10] and top == [False] * 4
+    corrected, starved, saturated = rate_correct(counts, FLAT, 12, 1, 0xFFFF, table)
+    assert corrected == [40433, 0, 51, 10]
+    assert starved == [False, True, False, False] and saturated == [False] * 4
+    # with the mode off the same pixel passes unchanged
+    assert rate_correct(counts, FLAT, 12, 1, 0xFFFF) == (counts, [False] * 4, [False] * 4)
+
+
+def test_pileup_lifts_a_raw_count_past_the_top():
+    # raw (1000, 65000, 2000, 0), total 68000: segment 16; k1 = 0.01, k2 = 0.02 (p1 = 0)
+    table = pileup_table(4, {(16, 1): (83886, 0), (16, 2): (167772, 0)})
+    # s1 = rnd(83886 * 1000, 23) = 10, s2 = rnd(167772 * 65000, 23) = rnd(1299.9988) = 1300
+    counts = [1000, 65000, 2000, 0]
+    r, top = pileup_correct(counts, table[16], 2464 << 4)
+    assert r == [1010, 0xFFFF, 700, 0]  # r1 = 65000 - 10 + 1300 = 66290
+    assert top == [False, True, False, False]
+    corrected, starved, saturated = rate_correct(counts, FLAT, 12, 1, 0xFFFF, table)
+    assert corrected == [1010, 0xFFFF, 700, 0]
+    assert saturated == [False, True, False, False]  # the raw 65000 is below SAT_LEVEL
+    assert starved == [False, False, False, True]  # raw 0 is below STARVE_MIN
+
+
+def test_pileup_zero_coefficients_change_nothing():
+    import numpy as np
+
+    rng = np.random.default_rng(21)
+    for _ in range(200):
+        bins = int(rng.integers(2, 7))
+        counts = rng.integers(0, 1 << 16, size=bins).tolist()
+        table = [[(0, 0)] * (bins - 1)] * 32
+        rate_shift = int(rng.integers(0, 17))
+        assert rate_correct(counts, SEGMENTS, rate_shift, 5, 60000, table) == \
+            rate_correct(counts, SEGMENTS, rate_shift, 5, 60000)
+
+
+def test_pileup_negative_coefficients():
+    # k1 = -0.1 moves counts back from bin 1 into bin 0
+    # s1 = rnd(-838861 * 1000, 23) = floor(-100.00002 + 0.5) = -100
+    r, top = pileup_correct([1000, 2000, 0, 0], [(-838861, 0), (0, 0), (0, 0)], 0)
+    assert r == [900, 2100, 0, 0] and top == [False] * 4
+    # p1 < 0 with p0 > 0: k1 = 2^21 + rnd(-2^22 * 32768, 16) = 0, so no spill at dxf 0.5
+    r, _ = pileup_correct([4000, 10], [(1 << 21, -(1 << 22))], 32768)
+    assert r == [4000, 10]
+    # at dxf 0 the same entry spills a quarter: s1 = 1000
+    r, _ = pileup_correct([4000, 10], [(1 << 21, -(1 << 22))], 0)
+    assert r == [5000, 0]
+
+
+def test_pileup_fraction_saturates():
+    top = ONE - 1
+    # k saturates at 1 - 2^-23 and at -1
+    assert pileup_correct([65535, 0], [(top, top)], 0xFFFF) == ([0xFFFF, 0], [True, False])
+    assert pileup_correct([100, 0], [(-ONE, -ONE)], 0xFFFF) == ([0, 100], [False, False])
+    # rnd((2^23 - 1) * 65535, 23) = rnd(65534.99) = 65535, so a full spill from either side
+    assert pileup_correct([65535, 0], [(top, 0)], 0) == ([0xFFFF, 0], [True, False])
+
+
+def test_pileup_sum_range_with_negative_fractions():
+    # k1 = -1 and k2 = 1 - 2^-23 on a full pixel: bin 1 gets 3 * 65535 before the clamp,
+    # beyond 2^17, because a negative spill adds to the bin above its source
+    table = [(-ONE, 0), (ONE - 1, 0), (0, 0)]
+    r, top = pileup_correct([65535] * 4, table, 0)
+    assert r == [0, 0xFFFF, 0, 65535] and top == [False, True, False, False]
+    # the lowest sum is -65535: s2 >= -n1, so n1 + s2 >= 0 and only s1 can take the bin down
+    r, top = pileup_correct([65535, 65535, 65535], [(ONE - 1, 0), (-ONE, 0)], 0)
+    assert r == [0xFFFF, 0, 0xFFFF] and top == [True, False, True]
+
+
+def test_pileup_segment_clamp_at_the_table_end():
+    # RATE_SHIFT 4: totals from 512 up take segment 31 with dx = 15, dxf = 61440
+    table = pileup_table(4, {(31, 1): (0, 1 << 20), (30, 1): (ONE // 2, 0)})
+    # k1 = rnd(2^20 * 61440, 16) = 983040, s1 = rnd(983040 * 300, 23) = rnd(35.16) = 35
+    counts = [300, 200, 100, 0]
+    corrected, _, _ = rate_correct(counts, FLAT, 4, 1, 0xFFFF, table)
+    assert corrected == [335, 165, 100, 0]
+    # total 511 sits in segment 31 with the same dx
+    corrected, _, _ = rate_correct([300, 200, 11, 0], FLAT, 4, 1, 0xFFFF, table)
+    assert corrected == [335, 165, 11, 0]
+    # a full pixel of 4 * 65535 still reads segment 31 at dx 15: s1 = rnd(7679.88) = 7680
+    r, top = pileup_correct([65535] * 4, table[31], rate_segment(4 * 65535, 4)[1])
+    assert r == [0xFFFF, 65535 - 7680, 65535, 65535] and top == [True, False, False, False]
+
+
+def test_pileup_with_gain():
+    # total 6144 at RATE_SHIFT 12: segment 1, dxf 32768, gain 1.15625 (see above)
+    table = pileup_table(4, {(1, 1): (1 << 20, 1 << 21), (1, 2): (-(1 << 20), 0)})
+    # k1 = 2^20 + rnd(2^21 * 32768, 16) = 2^21 (0.25): s1 = 1000; k2 = -0.125: s2 = -250
+    # r = (5000, 2000 - 1000 - 250, 144 + 250, 0) = (5000, 750, 394, 0)
+    corrected, starved, saturated = rate_correct([4000, 2000, 144, 0], SEGMENTS, 12, 1, 0xFFFF,
+                                                 table)
+    # 5781.25, 867.1875, 455.5625 and 0
+    assert corrected == [5781, 867, 456, 0]
+    assert starved == [False, False, False, True] and saturated == [False] * 4
+
+
+def pileup_float(counts, rate, pileup, rate_shift):
+    """Count-rate and pile-up correction of pixels (samples, bins) in float64 with NumPy.
+
+    Every rounding point of the specification is taken as floor(v + 0.5) on the exact
+    float64 value, which holds every product here without loss.
+    """
+    import numpy as np
+
+    n = np.asarray(counts, dtype=np.float64)
+    bins = n.shape[1]
+    total = n.sum(axis=1).astype(np.int64)
+    width = 1 << rate_shift
+    segment = np.minimum(total // width, 31)
+    dx = np.where(total // width > 31, width - 1, total % width)
+    dxf = (dx * (1 << (16 - rate_shift))).astype(np.float64)
+
+    def clip24(v):
+        return np.clip(v, -(1 << 23), (1 << 23) - 1)
+
+    g = np.asarray(rate, dtype=np.float64)[segment]
+    t1 = clip24(np.floor(g[:, 1] + g[:, 2] * dxf / 65536 + 0.5))
+    gain = clip24(np.floor(g[:, 0] + t1 * dxf / 65536 + 0.5))
+
+    p = np.asarray(pileup, dtype=np.float64)[segment]  # samples, bins - 1, 2
+    k = clip24(np.floor(p[:, :, 0] + p[:, :, 1] * dxf[:, None] / 65536 + 0.5))
+    spill = np.zeros((n.shape[0], bins + 1))
+    spill[:, 1:bins] = np.floor(k * n[:, :-1] / (1 << 23) + 0.5)
+    raw_sum = n - spill[:, :bins] + spill[:, 1:]
+    r = np.clip(raw_sum, 0, 65535)
+    corrected = np.clip(np.floor(gain[:, None] * r / (1 << 20) + 0.5), 0, (1 << 20) - 1)
+    exact = n - np.concatenate([np.zeros((n.shape[0], 1)), k * n[:, :-1] / (1 << 23)], axis=1)
+    exact[:, :-1] += k * n[:, :-1] / (1 << 23)
+    return (corrected.astype(np.int64), r.astype(np.int64), raw_sum > 65535, exact)
+
+
+def test_pileup_against_float_on_random_pixels():
+    import numpy as np
+
+    rng = np.random.default_rng(17)
+    checked = clamped = low = 0
+    for trial in range(60):
+        bins = int(rng.integers(2, 7))
+        rate_shift = int(rng.integers(0, 17))
+        rate = rng.integers(-(1 << 21), 1 << 22, size=(32, 3))
+        rate[:, 0] = rng.integers(1 << 20, 1 << 21, size=32)
+        scale = [1 << 16, 1 << 20, 1 << 23][trial % 3]
+        pileup = rng.integers(-scale, scale, size=(32, bins - 1, 2))
+        counts = rng.integers(0, 1 << 16, size=(200, bins))
+        counts[: 50] //= int(rng.integers(1, 200))
+        if trial % 4 == 0:
+            pileup[:, :, 0] = rng.choice([-(1 << 23), (1 << 23) - 1], size=(32, bins - 1))
+        expected, r_float, top_float, exact = pileup_float(counts, rate, pileup, rate_shift)
+        table = [[tuple(int(v) for v in pair) for pair in segment] for segment in pileup]
+        segments = [tuple(int(v) for v in row) for row in rate]
+        for row, want, r_want, top_want, exact_row in zip(counts.tolist(), expected, r_float,
+                                                          top_float, exact):
+            segment, dxf = rate_segment(sum(row), rate_shift)
+            r, top = pileup_correct(row, table[segment], dxf)
+            assert r == r_want.tolist() and top == top_want.tolist(), (trial, row)
+            corrected, _, saturated = rate_correct(row, segments, rate_shift, 0, 0x10000, table)
+            assert corrected == want.tolist() and saturated == top, (trial, row)
+            # two spill roundings and the fraction's rounding keep r within 1.01 of the
+            # unrounded correction wherever no clamp acts
+            inside = (exact_row > 0) & (exact_row < 65535)
+            assert np.all(np.abs(np.asarray(r) - exact_row)[inside] <= 1.01)
+            checked += 1
+            clamped += any(top)
+            low += any(v == 0 for v, c in zip(r, row) if c)
+    assert checked == 12000 and clamped > 100 and low > 100
 
 
 # LOGARITHM

@@ -71,15 +71,17 @@ def send(model, number, counts, flux):
 
 
 # INDEPENDENT VIEW REFERENCE
-def reference_view(cfg, cal, counts, ppv, row, sharing, edge_gains, corner_gains, flux):
+def reference_view(cfg, cal, counts, ppv, row, sharing, edge_gains, corner_gains, flux,
+                   pileup=None):
     """Expected pixel beats of one view from the rules of the specification.
 
     The window step is evaluated in float64 (window_float), the bad-pixel step one row at a
-    time, and the defaults STARVE_MIN 1, SAT_LEVEL 0xFFFF and X_MAX 0xFFFF apply.
+    time, and the defaults STARVE_MIN 1, SAT_LEVEL 0xFFFF and X_MAX 0xFFFF apply.  pileup is
+    the PILEUP table of a view with pile-up correction on.
     """
     accepted = len(counts)
     norm = arith.flux_norm(flux, cal.flux_ref)
-    rate = [arith.rate_correct(c, cal.rate, cal.rate_shift, 1, 0xFFFF) for c in counts]
+    rate = [arith.rate_correct(c, cal.rate, cal.rate_shift, 1, 0xFFFF, pileup) for c in counts]
     corrected = [r[0] for r in rate] + [[0] * cfg.BINS] * (ppv - accepted)
     usable = [p < accepted and not cal.bad[p] for p in range(ppv)]
     if sharing:
@@ -129,7 +131,7 @@ def test_sharing_registers():
     assert reg(model, BUILD2) == 64 and model.apb_write(BUILD2, 1)
     assert reg(Model(Config(BINS=6, ROW_MAX=128)), BUILD2) == 128
     assert reg(model, MODES) == 0 and reg(model, ACTIVE_MODES) == 0
-    assert not model.apb_write(MODES, 0xFFFFFFFF) and reg(model, MODES) == 1  # field [0] only
+    assert not model.apb_write(MODES, 0xFFFFFFFF) and reg(model, MODES) == 3  # fields [1:0] only
     assert model.apb_write(ACTIVE_MODES, 1)  # read-only
 
     for b in range(CFG.BINS):

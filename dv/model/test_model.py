@@ -379,7 +379,7 @@ def test_loader_errors(case, expected):
             builder.add(kind, image)
     if case in ("type", "reserved"):
         raw = bytearray(builder.entries[1])
-        raw[0] = 5 if case == "type" else raw[0] | 0x08
+        raw[0] = 6 if case == "type" else raw[0] | 0x08
         memory.write(DESC + 32, bytes(raw))
     if case == "group0":
         builder.add(COEF, b"", used[0], 0)

@@ -3,10 +3,11 @@ import zlib
 from dataclasses import dataclass
 
 import pmd_cal
-from pmd_cal import AIR, BAD, COEF, MAP, RATE
+from pmd_cal import AIR, BAD, COEF, MAP, PILEUP, RATE
 
 Q20 = 1 << 20
 COPY_TABLES = (RATE, AIR, BAD, MAP)
+ALL_TABLES = COPY_TABLES + (PILEUP,)
 
 
 @dataclass
@@ -60,6 +61,8 @@ def coef_descriptors(calibration, groups=None, per_group=False):
 def table_list(calibration, tables=COPY_TABLES, coef_groups=None, per_group=False):
     """Descriptors of the named tables, then the coefficient groups (all that the map uses)."""
     images = calibration.images()
+    if PILEUP in tables and PILEUP not in images:
+        raise ValueError("the calibration set has no PILEUP table (make it with pileup=...)")
     descriptors = [Descriptor(kind, images[kind]) for kind in tables]
     if coef_groups != ():
         descriptors += coef_descriptors(calibration, coef_groups, per_group)

@@ -35,13 +35,16 @@ STARVE_MIN = 0x048
 SAT_LEVEL = 0x04C
 RATE_SHIFT = 0x050
 X_MAX = 0x054
+MODES = 0x058
 OUT_SHIFT = 0x060
 ACTIVE_DEGREE = 0x080
+ACTIVE_MODES = 0x084
 DESC_BASE_LO = 0x100
 DESC_BASE_HI = 0x104
 DESC_COUNT = 0x108
 LOAD_CTRL = 0x10C
 LOAD_STATUS = 0x110
+LOADED = 0x114
 VIEW_COUNT = 0x200
 ORPHAN_COUNT = 0x204
 CUT_COUNT = 0x208
@@ -66,6 +69,8 @@ LOAD_PENDING = 1 << 1
 IRQ_LOAD_DONE = 1 << 0
 IRQ_LOAD_ERROR = 1 << 1
 IRQ_COMMIT_DONE = 1 << 2
+MODE_CHARGE_SHARING = 1 << 0
+MODE_PILEUP = 1 << 1
 
 FLAG_PADDED = 1 << 5
 
@@ -514,6 +519,7 @@ class Testbench:
 
     # CALIBRATION
     async def write_params(self, params):
+        """Staging parameters; MODES is written only when params has "modes"."""
         await self.write(DEGREE, params.get("degree", 1))
         await self.write(FLUX_REF, params.get("flux_ref", 100_000))
         await self.write(STARVE_MIN, params.get("starve_min", 1))
@@ -524,6 +530,8 @@ class Testbench:
         for m in range(self.build.MATERIALS):
             value = out_shift[m] if isinstance(out_shift, (list, tuple)) else out_shift
             await self.write(OUT_SHIFT + 4 * m, value)
+        if "modes" in params:
+            await self.write(MODES, params["modes"])
 
     def place_list(self, descriptors):
         for descriptor in descriptors:
@@ -578,8 +586,8 @@ class Testbench:
             await self.cycles(EVENT_LAG + 2)
         return status
 
-    async def calibrate(self, calibration, params=None):
-        await self.load(cal.table_list(calibration), params or calibration.params())
+    async def calibrate(self, calibration, params=None, tables=cal.COPY_TABLES):
+        await self.load(cal.table_list(calibration, tables), params or calibration.params())
 
     # INPUT STREAM
     def header_beats(self, view, flux):

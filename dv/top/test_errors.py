@@ -107,11 +107,11 @@ async def views(tb, stream, count=1):
 # TYPE
 @cocotb.test()
 async def test_type_errors(dut):
-    """Type above 4 and each reserved field of word 0, before and after the first commit."""
+    """Type above 5 and each reserved field of word 0, before and after the first commit."""
     tb = await started(dut, 101)
     first = cal.make(tb.config, 101, degree=1)
     images = first.images()
-    bad_type = Descriptor(5, images[BAD])
+    bad_type = Descriptor(6, images[BAD])
     await refused(tb, [Descriptor(RATE, images[RATE]), Descriptor(AIR, images[AIR]), bad_type,
                        Descriptor(MAP, images[MAP])], first.params(), ERR_TYPE, 2)
     await tb.calibrate(first)
@@ -119,7 +119,7 @@ async def test_type_errors(dut):
     await views(tb, stream)
 
     params = other_params(first)
-    cases = [Descriptor(kind, images[RATE]) for kind in (5, 6, 7)]
+    cases = [Descriptor(kind, images[RATE]) for kind in (6, 7)]
     cases += [Descriptor(RATE, images[RATE], word0_extra=1 << bit) for bit in (3, 7, 24, 31)]
     cases += [Descriptor(COEF, first.coef_image(cal.groups_of(first)[0], 1), 40, 1,
                          word0_extra=0x10)]

@@ -8,11 +8,12 @@ from pmd_model import arith
 from pmd_model.arith import postorder
 
 from . import physics
-from .images import AIR, BAD, COEF, MAP, RATE, ListBuilder, air_image, bad_image, coef_image
-from .images import map_image, rate_image
+from .images import AIR, BAD, COEF, MAP, PILEUP, RATE, ListBuilder, air_image, bad_image, coef_image
+from .images import map_image, pileup_image, rate_image
 
 COEF_LIMIT = (1 << 23) - 1
 Q420 = 1 << 20
+Q123 = 1 << 23
 
 
 # RATE TABLE
@@ -28,6 +29,59 @@ def rate_table(rate_shift, tau, paralyzable=False):
         table.append(tuple(int(np.clip(np.rint(c * Q420), -COEF_LIMIT - 1, COEF_LIMIT))
                            for c in coefficients))
     return table
+
+
+# PILEUP TABLE
+def pileup_table(cfg, rate_shift, seed=1, strength=0.04, strong=False):
+    """32 segments of BINS - 1 pairs (p0, p1), signed Q1.23, the spill fraction of bin b - 1 into b.
+
+    Each fraction follows strength * x * exp(1 - x) over the measured total, x being the total
+    over the bin's peak rate, so it rises from 0 by a few percent over the table.  Bin 1 peaks
+    inside the table and its last segments fall (p1 < 0); the other bins peak beyond it.  A
+    strong table draws p0 and p1 over the whole signed range instead, with some entries at
+    -1 and 1 - 2^-23, so that spills reach both clamps of the corrected count.
+    """
+    rng = np.random.default_rng([seed, PILEUP])
+    spills = cfg.BINS - 1
+    if strong:
+        p0 = rng.integers(-Q123, Q123, size=(32, spills))
+        p1 = rng.integers(-Q123, Q123, size=(32, spills))
+        p0[::4] = -Q123
+        p0[2::4] = COEF_LIMIT
+        return [[(int(a), int(b)) for a, b in zip(p0[s], p1[s])] for s in range(32)]
+
+    width = 1 << rate_shift
+    end = 32.0 * width
+    lower = 1.0 + 0.5 * (spills - 1 - np.arange(spills)) / max(1, spills)  # low bins spill more
+    scale = strength * lower * rng.uniform(0.8, 1.2, size=spills)
+    peak = end * rng.uniform(1.5, 3.0, size=spills)
+    peak[0] = end * rng.uniform(0.6, 0.8)
+    totals = np.arange(33)[:, None] * width / peak[None, :]
+    fraction = scale * totals * np.exp(1.0 - totals)
+    p0 = np.rint(fraction[:-1] * Q123).astype(np.int64)
+    p1 = np.rint((fraction[1:] - fraction[:-1]) * Q123).astype(np.int64)
+    return [[(int(a), int(b)) for a, b in zip(p0[s], p1[s])] for s in range(32)]
+
+
+def pile_up(counts, table, rate_shift):
+    """Counts (samples, BINS) after pile-up at the fractions of a PILEUP table, in float64.
+
+    Bin b - 1 loses k_b of its counts to bin b, k_b read at the pixel's own total, so the
+    block's correction of the result gives back the counts to within its first-order error.
+    """
+    counts = np.asarray(counts, dtype=np.float64)
+    pairs = np.asarray(table, dtype=np.float64)
+    total = counts.sum(axis=-1).astype(np.int64)
+    width = 1 << rate_shift
+    segment = np.minimum(total // width, 31)
+    dx = np.where(total // width > 31, width - 1, total % width)
+    entries = pairs[segment]
+    fraction = (entries[..., 0] + entries[..., 1] * dx[..., None] / width) / Q123
+    spill = fraction * counts[..., :-1]
+    piled = counts.copy()
+    piled[..., :-1] -= spill
+    piled[..., 1:] += spill
+    return np.clip(np.rint(piled), 0, 0xFFFF).astype(np.int64)
 
 
 # COEFFICIENT FIT
@@ -115,6 +169,7 @@ class Calibration:
     i0: np.ndarray = None
     tau: float = 0.0
     units: list = field(default_factory=list)
+    pileup: list = None  # PILEUP table, None for a set without one
 
     def params(self):
         """Register values of the staging parameters for this set."""
@@ -123,8 +178,11 @@ class Calibration:
 
     def images(self):
         cfg = self.cfg
-        return {RATE: rate_image(self.rate), AIR: air_image(cfg, self.air),
-                BAD: bad_image(cfg, self.bad), MAP: map_image(cfg, self.groups)}
+        images = {RATE: rate_image(self.rate), AIR: air_image(cfg, self.air),
+                  BAD: bad_image(cfg, self.bad), MAP: map_image(cfg, self.groups)}
+        if self.pileup is not None:
+            images[PILEUP] = pileup_image(cfg, self.pileup)
+        return images
 
     def coef_image(self, first, count):
         return coef_image(self.cfg, self.degree, self.coefficients, first, count)
@@ -140,12 +198,18 @@ class Calibration:
             builder.add(COEF, self.coef_image(first, count), first, count)
         return builder
 
-    def pixel_counts(self, rng, pixel, thickness, flux=None):
-        """Measured counts of one pixel behind basis line integrals (samples, MATERIALS)."""
+    def pixel_counts(self, rng, pixel, thickness, flux=None, piled=False):
+        """Measured counts of one pixel behind basis line integrals (samples, MATERIALS).
+
+        With piled set, the counts also go through pile-up at the set's PILEUP fractions.
+        """
         scale = 1.0 if flux is None else flux / self.flux_ref
         transmission = physics.bin_transmission(self.cfg.BINS, self.cfg.MATERIALS, thickness,
                                                 shift=_edge_shift(self.groups[pixel]))
-        return physics.measured_counts(rng, self.i0[pixel] * scale * transmission, self.tau)
+        counts = physics.measured_counts(rng, self.i0[pixel] * scale * transmission, self.tau)
+        if piled:
+            counts = pile_up(counts, self.pileup, self.rate_shift)
+        return counts
 
 
 def _runs(groups):
@@ -160,13 +224,17 @@ def _runs(groups):
 
 def make_calibration(cfg, degree=None, group_count=4, seed=1, rate_shift=12, flux_ref=100000,
                      i0=None, bad_fraction=0.01, tau=2.0e-6, paralyzable=False, bad=None,
-                     min_count=64, frames=8, ridge=1e-7):
+                     min_count=64, frames=8, ridge=1e-7, pileup=None):
     """A complete synthetic calibration set for any build.
 
     Every group is fitted on its own step-wedge scan (each group sees its bin edges shifted
     by up to 2 %), `frames` noisy frames a step, with Poisson noise from a generator seeded
     with `seed`.  Targets are material line integrals in units of 1/1000 (water 0..20 gives
     0..20000).  One OUT_SHIFT a material serves every group.
+
+    pileup adds a PILEUP table: "plausible" or "strong" (see pileup_table) or a table given
+    as 32 lists of BINS - 1 pairs (p0, p1).  It draws from a generator of its own, so the
+    rest of the set is the same as without it, and the fit does not see pile-up.
     """
     degree = cfg.MAX_DEGREE if degree is None else degree
     rng = np.random.default_rng(seed)
@@ -203,9 +271,14 @@ def make_calibration(cfg, degree=None, group_count=4, seed=1, rate_shift=12, flu
         shifts = group_shifts if shifts is None else [min(a, b) for a, b in zip(shifts, group_shifts)]
     coefficients = {g: fit_coefficients(cfg, degree, *fits[g], shifts, ridge=ridge)[0] for g in used}
 
+    if isinstance(pileup, str):
+        if pileup not in ("plausible", "strong"):
+            raise ValueError(f"unknown pile-up table kind {pileup!r}")
+        pileup = pileup_table(cfg, rate_shift, seed, strong=pileup == "strong")
+
     return Calibration(cfg=cfg, degree=degree, rate_shift=rate_shift, rate=rate, air=air, bad=bad,
                        groups=groups, coefficients=coefficients, out_shift=shifts, flux_ref=flux_ref,
-                       i0=i0_pixels, tau=tau, units=[1000.0] * cfg.MATERIALS)
+                       i0=i0_pixels, tau=tau, units=[1000.0] * cfg.MATERIALS, pileup=pileup)
 
 
 def _edge_shift(group):

@@ -8,6 +8,7 @@ AIR = 1
 BAD = 2
 MAP = 3
 COEF = 4
+PILEUP = 5
 
 
 def _word24(value):
@@ -19,6 +20,13 @@ def rate_image(table):
     """32 segments of (g0, g1, g2), signed 24-bit Q4.20."""
     assert len(table) == 32
     return b"".join(struct.pack("<4I", *(_word24(g) for g in segment), 0) for segment in table)
+
+
+def pileup_image(cfg, table):
+    """32 segments of BINS - 1 pairs (p0, p1), signed 24-bit Q1.23, segment by segment."""
+    assert len(table) == 32 and all(len(segment) == cfg.BINS - 1 for segment in table)
+    return b"".join(struct.pack("<2I", _word24(p0), _word24(p1))
+                    for segment in table for p0, p1 in segment)
 
 
 def air_image(cfg, air):

@@ -57,9 +57,14 @@ view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT 
 predicted from the beats not yet reported to ``check_output``.  Counters that
 follow the output (PIXEL_COUNT, STAT_*) advance with ``check_output``, so they are
 exact once every output beat has been reported.  A loader list runs in the model at
-the instant it is captured, so LOAD_DONE, LOAD_ERROR and LOAD_STATUS.ERROR are
+the instant it is captured, so LOAD_DONE, LOAD_ERROR, LOAD_STATUS.ERROR and LOADED are
 predicted for the state after the list has ended: read them only after the block's
-list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).
+list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).  A loaded bit whose copy a
+list left with an error inside its first entry, where the block may not have written
+yet, is masked out of LOADED until that copy is loaded again.
+
+A view whose epoch has MODES.PILEUP set corrects every pixel for pile-up with the PILEUP
+copy that the epoch selects, before the rate gain and the neighbour window.
 
 A view with charge sharing in effect (MODES.CHARGE_SHARING in its epoch and ROW_PIXELS at
 most ROW_MAX) predicts pixel p only once the last pixel of its 3x3 window has been reported

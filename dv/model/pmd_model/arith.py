@@ -23,6 +23,9 @@ SUM_PIXEL_FLAGS = 5
 SUM_ROW_WIDE = 6
 
 MODE_CHARGE_SHARING = 0
+MODE_PILEUP = 1
+RATE_SEGMENTS = 32
+PILEUP_SHIFT = 23  # spill fractions k, signed Q1.23
 GAIN_SHIFT = 15
 SHARED_WIDTH = 22  # t_b, the log input with charge sharing
 
@@ -61,26 +64,62 @@ def mul_24x17(signed24, unsigned16):
 
 
 # COUNT-RATE CORRECTION
-def rate_gain(segment_table, total, rate_shift):
-    """Gain (Q4.20, signed 24) for a pixel total, from 32 segments of (g0, g1, g2)."""
+def rate_segment(total, rate_shift):
+    """(seg, dxf) of a pixel total; past the table end seg is 31 with dx at its top."""
     segment = total >> rate_shift
-    if segment > 31:
-        segment = 31
+    if segment > RATE_SEGMENTS - 1:
+        segment = RATE_SEGMENTS - 1
         dx = (1 << rate_shift) - 1
     else:
         dx = total & ((1 << rate_shift) - 1)
-    dxf = (dx << (16 - rate_shift)) & 0xFFFF
-    g0, g1, g2 = segment_table[segment]
+    return segment, (dx << (16 - rate_shift)) & 0xFFFF
+
+
+def segment_gain(coefficients, dxf):
+    """Gain (Q4.20, signed 24) of one segment (g0, g1, g2) at dxf."""
+    g0, g1, g2 = coefficients
     t1 = sat(g1 + rnd(mul_24x17(g2, dxf), 16), 24)
     return sat(g0 + rnd(mul_24x17(t1, dxf), 16), 24)
 
 
-def rate_correct(counts, segment_table, rate_shift, starve_min, sat_level):
-    """Corrected counts (20 bits), starved mask and saturated mask of one pixel."""
-    gain = rate_gain(segment_table, sum(counts), rate_shift)
-    corrected = [usat(rnd(mul_24x17(gain, c), 20), 20) for c in counts]
+def rate_gain(segment_table, total, rate_shift):
+    """Gain (Q4.20, signed 24) for a pixel total, from 32 segments of (g0, g1, g2)."""
+    segment, dxf = rate_segment(total, rate_shift)
+    return segment_gain(segment_table[segment], dxf)
+
+
+def pileup_correct(counts, coefficients, dxf):
+    """Pile-up corrected counts r (usat16) and, per bin, whether r was clamped at the top.
+
+    coefficients holds (p0, p1) of bins 1 to BINS - 1 in the pixel's rate segment, signed
+    Q1.23, and dxf comes from the same pixel's count-rate step.
+    """
+    bins = len(counts)
+    assert len(coefficients) == bins - 1, (len(coefficients), bins)
+    spill = [0] * (bins + 1)
+    for b in range(1, bins):
+        p0, p1 = coefficients[b - 1]
+        fraction = sat(p0 + rnd(mul_24x17(p1, dxf), 16), 24)
+        spill[b] = rnd(mul_24x17(fraction, counts[b - 1]), PILEUP_SHIFT)
+    sums = [counts[b] - spill[b] + spill[b + 1] for b in range(bins)]
+    return [usat(v, 16) for v in sums], [v > 0xFFFF for v in sums]
+
+
+def rate_correct(counts, segment_table, rate_shift, starve_min, sat_level, pileup=None):
+    """Corrected counts (20 bits), starved mask and saturated mask of one pixel.
+
+    pileup is the PILEUP table (32 segments of BINS - 1 pairs (p0, p1)) of a pixel with
+    pile-up correction on, None with it off.
+    """
+    segment, dxf = rate_segment(sum(counts), rate_shift)
+    gain = segment_gain(segment_table[segment], dxf)
+    if pileup is None:
+        pileup_counts, clamped = counts, [False] * len(counts)
+    else:
+        pileup_counts, clamped = pileup_correct(counts, pileup[segment], dxf)
+    corrected = [usat(rnd(mul_24x17(gain, r), 20), 20) for r in pileup_counts]
     starved = [c < starve_min or k == 0 for c, k in zip(counts, corrected)]
-    saturated = [c >= sat_level for c in counts]
+    saturated = [c >= sat_level or top for c, top in zip(counts, clamped)]
     return corrected, starved, saturated
 
 

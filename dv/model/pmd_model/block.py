@@ -6,12 +6,12 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, MODE_CHARGE_SHARING, PAD_FLAGS, SUM_FLUX_FAULT,
+                    FLAG_STARVED, MODE_CHARGE_SHARING, MODE_PILEUP, PAD_FLAGS, SUM_FLUX_FAULT,
                     SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
                     SUM_TRUNCATED)
 from .config import Config
-from .loader import (ERR_LOST, EpochRecord, ListResult, Params, Tables, next_record,
-                     run_list)
+from .loader import (AIR, BAD, ERR_LOST, MAP, PILEUP, RATE, EpochRecord, ListResult, Params,
+                     Tables, next_record, run_list)
 
 # INTERRUPT BITS
 IRQ_LOAD_DONE = 0
@@ -54,6 +54,7 @@ REG_DESC_BASE_HI = 0x104
 REG_DESC_COUNT = 0x108
 REG_LOAD_CTRL = 0x10C
 REG_LOAD_STATUS = 0x110
+REG_LOADED = 0x114
 REG_VIEW_COUNT = 0x200
 REG_ORPHAN_COUNT = 0x204
 REG_CUT_COUNT = 0x208
@@ -177,6 +178,7 @@ class Model:
         self.records = [EpochRecord(), EpochRecord()]
         self.calibrated = False
         self.tables.clear_valid()
+        self.tables.clear_loaded()
         self.request = False
         self.pending = None  # record of a list that ended well and waits to commit
         self.quiesce = None  # captured quiesced list between its verify and write passes
@@ -209,7 +211,7 @@ class Model:
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x1, 0, 1),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x3, 0, 3),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
         }
@@ -292,6 +294,8 @@ class Model:
                       | int(self.quiesce is not None) << 2
                       | self.load_result.code << 8 | self.load_result.index << 16)
             return status, LOAD_STATUS_PREDICTED
+        if addr == REG_LOADED:
+            return self.tables.loaded_register()
         if addr == REG_ACTIVE_DEGREE:
             params = self.records[self.epoch].params
             return params.degree if params else 0
@@ -610,34 +614,38 @@ class Model:
                             "received": view.received, "epoch": view.epoch}))
 
     # DATAPATH
-    def _front_end(self, view, index, counts):
+    def _rate_correct(self, view, counts):
         params = view.record.params
         select = view.record.select
-        corrected, starved, saturated = arith.rate_correct(
-            counts, self.tables.rate[select[0]], params.rate_shift, params.starve_min,
-            params.sat_level)
-        air = self.tables.air[select[1]][index]
+        pileup = None
+        if params.modes >> MODE_PILEUP & 1:
+            pileup = self.tables.pileup[select[PILEUP]]
+        return arith.rate_correct(counts, self.tables.rate[select[RATE]], params.rate_shift,
+                                  params.starve_min, params.sat_level, pileup)
+
+    def _front_end(self, view, index, counts):
+        select = view.record.select
+        corrected, starved, saturated = self._rate_correct(view, counts)
+        air = self.tables.air[select[AIR]][index]
         x = [arith.line_integral(air[b], corrected[b], view.norm, starved[b])
              for b in range(self.cfg.BINS)]
         flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
         row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
-        return _Pixel(index=index, padded=False, bad=self.tables.bad[select[2]][index],
+        return _Pixel(index=index, padded=False, bad=self.tables.bad[select[BAD]][index],
                       row_end=row_end, x=x, flags=flags)
 
     def _window_accept(self, view, counts):
         """A pixel (counts None for a pad) reaches the neighbour window of a sharing view."""
-        params = view.record.params
         select = view.record.select
         if counts is None:
             view.rate.append(None)
             view.counts.append([0] * self.cfg.BINS)
             view.usable.append(False)
         else:
-            rate = arith.rate_correct(counts, self.tables.rate[select[0]], params.rate_shift,
-                                      params.starve_min, params.sat_level)
+            rate = self._rate_correct(view, counts)
             view.rate.append(rate)
             view.counts.append(rate[0])
-            view.usable.append(not self.tables.bad[select[2]][view.accepted])
+            view.usable.append(not self.tables.bad[select[BAD]][view.accepted])
         view.held.append(view.accepted)
         arrived = view.accepted
         view.accepted += 1
@@ -657,7 +665,7 @@ class Model:
                                       view.usable.__getitem__, params.edge_gain,
                                       params.corner_gain)
         starved = [s or t == 0 for s, t in zip(starved, shared)]
-        air = self.tables.air[view.record.select[1]][index]
+        air = self.tables.air[view.record.select[AIR]][index]
         x = [arith.line_integral(air[b], shared[b], view.norm, starved[b]) for b in range(cfg.BINS)]
         flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
         row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
@@ -701,7 +709,7 @@ class Model:
         flags = pixel.flags
         if any(v > params.x_max for v in pixel.x):
             flags |= 1 << FLAG_RANGE
-        group = self.tables.map[view.record.select[3]][pixel.index]
+        group = self.tables.map[view.record.select[MAP]][pixel.index]
         results, overflow = arith.horner(cfg, params.degree, self.tables.coef[group], pixel.x)
         if overflow:
             flags |= 1 << FLAG_RANGE

@@ -54,7 +54,7 @@ class Config:
         return self.BINS < 4
 
     def image_bytes(self, table, degree=None, count=1):
-        """Exact byte size of a table image (table: 0 RATE .. 4 COEF)."""
+        """Exact byte size of a table image (table: 0 RATE .. 4 COEF, 5 PILEUP)."""
         if table == 0:
             return 512
         if table == 1:
@@ -63,4 +63,6 @@ class Config:
             return self.PIXELS_MAX // 8
         if table == 3:
             return self.PIXELS_MAX
+        if table == 5:
+            return 256 * (self.BINS - 1)
         return count * self.rounds(degree) * self.LANES * 4

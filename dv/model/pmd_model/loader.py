@@ -4,7 +4,7 @@ import struct
 import zlib
 from dataclasses import dataclass, field
 
-from .arith import sign_extend
+from .arith import MODE_PILEUP, sign_extend
 
 # TABLE TYPES
 RATE = 0
@@ -12,7 +12,9 @@ AIR = 1
 BAD = 2
 MAP = 3
 COEF = 4
-COPY_TABLES = (RATE, AIR, BAD, MAP)
+PILEUP = 5
+COPY_TABLES = (RATE, AIR, BAD, MAP)  # the tables that a list must load while uncalibrated
+SELECT_TABLES = COPY_TABLES + (PILEUP,)  # the tables kept in two copies
 
 # ERROR CODES
 OK = 0
@@ -27,11 +29,13 @@ ERR_INVALID = 8
 ERR_INCOMPLETE = 9
 ERR_MAP_ENTRY = 10
 ERR_LOST = 11
+ERR_MODE_TABLE = 12
 
 ERROR_NAMES = {
     OK: "OK", ERR_AXI: "AXI", ERR_CRC: "CRC", ERR_TYPE: "TYPE", ERR_ALIGN: "ALIGN",
     ERR_LENGTH: "LENGTH", ERR_GROUP: "GROUP", ERR_LIVE: "LIVE", ERR_INVALID: "INVALID",
     ERR_INCOMPLETE: "INCOMPLETE", ERR_MAP_ENTRY: "MAP_ENTRY", ERR_LOST: "LOST",
+    ERR_MODE_TABLE: "MODE_TABLE",
 }
 
 DESCRIPTOR_BYTES = 32
@@ -56,9 +60,9 @@ class Params:
 
 @dataclass(frozen=True)
 class EpochRecord:
-    """Copy selects (RATE, AIR, BAD, MAP), group mask of the map and parameters."""
+    """Copy selects indexed by table type, group mask of the map and parameters."""
 
-    select: tuple = (0, 0, 0, 0)
+    select: tuple = (0,) * (PILEUP + 1)
     mask: frozenset = frozenset()
     params: Params = None
 
@@ -79,7 +83,7 @@ class ListResult:
 
 
 class Tables:
-    """Calibration memories of the block: two copies of RATE, AIR, BAD and MAP, one coefficient store."""
+    """Calibration memories: two copies of RATE, AIR, BAD, MAP and PILEUP, one coefficient store."""
 
     def __init__(self, cfg):
         self.cfg = cfg
@@ -87,12 +91,29 @@ class Tables:
         self.air = [[[0] * cfg.BINS for _ in range(cfg.PIXELS_MAX)] for _ in range(2)]
         self.bad = [[False] * cfg.PIXELS_MAX for _ in range(2)]
         self.map = [[0] * cfg.PIXELS_MAX for _ in range(2)]
+        self.pileup = [[[(0, 0)] * (cfg.BINS - 1) for _ in range(32)] for _ in range(2)]
         self.coef = [[0] * (cfg.rows * cfg.LANES) for _ in range(cfg.GROUPS)]
         self.clear_valid()
+        self.clear_loaded()
 
     def clear_valid(self):
         self.valid = [False] * self.cfg.GROUPS
         self.valid_degree = [0] * self.cfg.GROUPS
+
+    def clear_loaded(self):
+        """Reset state of the loaded bits, indexed [copy][table type]."""
+        self.loaded = [[False] * (PILEUP + 1) for _ in range(2)]
+
+    def set_loaded(self, copy, kind, value):
+        self.loaded[copy][kind] = value
+
+    def loaded_register(self):
+        """(LOADED value, mask of the bits that the model predicts: all of them)."""
+        value = 0
+        for copy in range(2):
+            for kind in SELECT_TABLES:
+                value |= int(self.loaded[copy][kind]) << (8 * copy + kind)
+        return value, 0xFFFFFFFF
 
 
 # IMAGE DECODING
@@ -102,6 +123,14 @@ def decode_rate(data):
         g0, g1, g2, _ = struct.unpack_from("<4I", data, 16 * s)
         table.append(tuple(sign_extend(g, 24) for g in (g0, g1, g2)))
     return table
+
+
+def decode_pileup(cfg, data):
+    spills = cfg.BINS - 1
+    words = struct.unpack(f"<{64 * spills}I", data)
+    pairs = [(sign_extend(words[2 * n], 24), sign_extend(words[2 * n + 1], 24))
+             for n in range(32 * spills)]
+    return [pairs[s * spills:(s + 1) * spills] for s in range(32)]
 
 
 def decode_air(cfg, data):
@@ -141,7 +170,7 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
     valid = tables.valid if write else list(tables.valid)
     valid_degree = tables.valid_degree if write else list(tables.valid_degree)
     result = ListResult()
-    copy = {t: 1 - active.select[t] for t in COPY_TABLES}
+    copy = {t: 1 - active.select[t] for t in SELECT_TABLES}
     degree = params.degree
 
     def beat_error(addr, length):
@@ -167,7 +196,7 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
         crc = words[4]
 
         # descriptor checks
-        if kind > COEF or (words[0] >> 3) & 0x1F or words[0] >> 24:
+        if kind > PILEUP or (words[0] >> 3) & 0x1F or words[0] >> 24:
             return fail(ERR_TYPE, i)
         if source % BEAT_BYTES:
             return fail(ERR_ALIGN, i)
@@ -183,12 +212,21 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
         for g in groups:
             valid[g] = False
         data = bytes(read(source, length))
+        failure = None
         for beat in range(0, length, BEAT_BYTES):
             if resp_error((source + beat) & addr_mask):
-                return fail(ERR_AXI, i)
+                failure = (ERR_AXI, beat // BEAT_BYTES)
+                break
             if kind == MAP and any(v >= cfg.GROUPS for v in data[beat: beat + BEAT_BYTES]):
-                return fail(ERR_MAP_ENTRY, i)
-        if zlib.crc32(data) & 0xFFFFFFFF != crc:
+                failure = (ERR_MAP_ENTRY, beat // BEAT_BYTES)
+                break
+        good_crc = failure is None and zlib.crc32(data) & 0xFFFFFFFF == crc
+        # the copy's loaded bit clears as the image read starts and sets on a matching CRC
+        if write and kind in SELECT_TABLES:
+            tables.set_loaded(copy[kind], kind, good_crc)
+        if failure is not None:
+            return fail(failure[0], i)
+        if not good_crc:
             return fail(ERR_CRC, i)
 
         # table contents
@@ -209,6 +247,8 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
                 tables.rate[copy[RATE]] = decode_rate(data)
             elif kind == AIR:
                 tables.air[copy[AIR]] = decode_air(cfg, data)
+            elif kind == PILEUP:
+                tables.pileup[copy[PILEUP]] = decode_pileup(cfg, data)
             else:
                 tables.bad[copy[BAD]] = decode_bad(cfg, data)
         result.loaded.add(kind)
@@ -219,11 +259,16 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
     mask = result.mask if result.mask is not None else active.mask
     if any(not valid[g] or valid_degree[g] != degree for g in mask):
         return fail(ERR_INVALID, count)
+    # A PILEUP descriptor that matched its CRC has loaded the copy, or in a verify pass would.
+    pileup_loaded = PILEUP in result.loaded or tables.loaded[active.select[PILEUP]][PILEUP]
+    if params.modes >> MODE_PILEUP & 1 and not pileup_loaded:
+        return fail(ERR_MODE_TABLE, count)
     return result
 
 
 def next_record(active, result, params):
     """The epoch record a good list commits."""
-    select = tuple(s ^ (1 if t in result.loaded else 0) for t, s in enumerate(active.select))
+    select = tuple(s ^ (1 if t in SELECT_TABLES and t in result.loaded else 0)
+                   for t, s in enumerate(active.select))
     mask = result.mask if result.mask is not None else active.mask
     return EpochRecord(select=select, mask=mask, params=params)
