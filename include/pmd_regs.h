@@ -30,6 +30,7 @@
 #define PMD_REG_DESC_COUNT          0x108u
 #define PMD_REG_LOAD_CTRL           0x10Cu
 #define PMD_REG_LOAD_STATUS         0x110u
+#define PMD_REG_LOADED              0x114u
 #define PMD_REG_VIEW_COUNT          0x200u
 #define PMD_REG_ORPHAN_COUNT        0x204u
 #define PMD_REG_CUT_COUNT           0x208u
@@ -108,7 +109,8 @@
 
 /* MODES and ACTIVE_MODES */
 #define PMD_MODES_CHARGE_SHARING    (1u << 0)
-#define PMD_MODES_MASK              0x00000001u
+#define PMD_MODES_PILEUP            (1u << 1)
+#define PMD_MODES_MASK              0x00000003u
 
 /* EDGE_GAIN and CORNER_GAIN, signed Q1.15 */
 #define PMD_GAIN_MASK               0x0000FFFFu
@@ -138,6 +140,13 @@
 #define PMD_LOAD_STATUS_INDEX_SHIFT 16u
 #define PMD_LOAD_STATUS_INDEX_MASK  0x00FF0000u
 
+/* LOADED: bit t of a copy's field is set when that copy of the table of type t is loaded */
+#define PMD_LOADED_COPY0_SHIFT      0u
+#define PMD_LOADED_COPY0_MASK       0x0000003Fu
+#define PMD_LOADED_COPY1_SHIFT      8u
+#define PMD_LOADED_COPY1_MASK       0x00003F00u
+#define PMD_LOADED_BIT(copy, type)  (1u << (8u * (unsigned)(copy) + (unsigned)(type)))
+
 /* Loader error codes (LOAD_STATUS.ERROR) */
 #define PMD_LOAD_OK                 0u
 #define PMD_LOAD_ERR_AXI            1u
@@ -151,6 +160,7 @@
 #define PMD_LOAD_ERR_INCOMPLETE     9u
 #define PMD_LOAD_ERR_MAP_ENTRY      10u
 #define PMD_LOAD_ERR_LOST           11u
+#define PMD_LOAD_ERR_MODE_TABLE     12u
 
 /* Descriptor word 0 */
 #define PMD_DESC_TYPE_RATE          0u
@@ -158,6 +168,7 @@
 #define PMD_DESC_TYPE_BAD           2u
 #define PMD_DESC_TYPE_MAP           3u
 #define PMD_DESC_TYPE_COEF          4u
+#define PMD_DESC_TYPE_PILEUP        5u
 #define PMD_DESC_TYPE_SHIFT         0u
 #define PMD_DESC_TYPE_MASK          0x00000007u
 #define PMD_DESC_FIRST_GROUP_SHIFT  8u

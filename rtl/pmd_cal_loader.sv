@@ -38,6 +38,7 @@ module pmd_cal_loader
     // verilator lint_on UNUSEDSIGNAL
     input logic        [           7:0] desc_count_i,
     input logic        [  DEGREE_W-1:0] degree_i,
+    input logic                         pileup_i,  // MODES.PILEUP of the staged parameters
     input logic                         quiesce_i,
     input pmd_select_t                  active_select_i,
     input logic        [CFG.GROUPS-1:0] active_mask_i,
@@ -60,7 +61,10 @@ module pmd_cal_loader
     output logic                             lost_o,
     output pmd_select_t                      tables_o,
     output logic                             map_mask_valid_o,
-    output logic            [CFG.GROUPS-1:0] map_mask_o
+    output logic            [CFG.GROUPS-1:0] map_mask_o,
+
+    // loaded bit of every table copy
+    output pmd_select_t [1:0] loaded_o
 );
 
   // SIZES
@@ -93,13 +97,34 @@ module pmd_cal_loader
     return (a > b) ? a : b;
   endfunction
 
+  // bit of a table type in a select set, none for COEF
+  function automatic pmd_select_t table_bit(logic [2:0] kind);
+    pmd_select_t result;
+    result = '0;
+    unique case (kind)
+      TABLE_RATE:   result.rate = 1'b1;
+      TABLE_AIR:    result.air = 1'b1;
+      TABLE_BAD:    result.bad = 1'b1;
+      TABLE_MAP:    result.map = 1'b1;
+      TABLE_PILEUP: result.pileup = 1'b1;
+      default: begin
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic select_of(pmd_select_t select, logic [2:0] kind);
+    return |(select & table_bit(kind));
+  endfunction
+
   localparam int unsigned RATE_BYTES = RATE_SEGMENTS << 4;
   localparam int unsigned AIR_BYTES = CFG.PIXELS_MAX << (BEAT_SHIFT + AIR_BEATS - 1);
   localparam int unsigned BAD_BYTES = CFG.PIXELS_MAX >> 3;
   localparam int unsigned MAP_BYTES = CFG.PIXELS_MAX;
+  localparam int unsigned PILEUP_BYTES = (CFG.BINS - 1) << 8;
   localparam int unsigned COEF_BYTES = int'(scale(32'(GROUPS), group_bytes(MAX_DEGREE)));
   localparam int unsigned MAX_BYTES = max2(
-      max2(RATE_BYTES, AIR_BYTES), max2(max2(BAD_BYTES, MAP_BYTES), COEF_BYTES)
+      max2(max2(RATE_BYTES, AIR_BYTES), max2(BAD_BYTES, MAP_BYTES)), max2(PILEUP_BYTES, COEF_BYTES)
   );
   localparam int unsigned BEAT_W = $clog2((MAX_BYTES >> BEAT_SHIFT) + 1);
   localparam int unsigned DESC_BEATS = 4;
@@ -127,6 +152,7 @@ module pmd_cal_loader
   logic            [    ADDR_W-1:DESC_SHIFT] list_base_q;
   logic            [                    7:0] list_count_q;
   logic            [           DEGREE_W-1:0] degree_q;
+  logic                                      pileup_q;
   logic                                      quiesce_q;
   logic                                      write_pass_q;
   logic            [             SLOT_W-1:0] slot_last_q;  // last even slot of a padded group
@@ -162,6 +188,7 @@ module pmd_cal_loader
   logic                                      invalid;
   logic            [             GROUPS-1:0] map_mask;
   pmd_select_t                               tables_q;
+  pmd_select_t     [                    1:0] loaded_q;
   pmd_load_error_e                           fault_q;
   logic                                      hold_q;
   logic                                      done_q;
@@ -257,6 +284,7 @@ module pmd_cal_loader
       TABLE_AIR: expected_length = 32'(AIR_BYTES);
       TABLE_BAD: expected_length = 32'(BAD_BYTES);
       TABLE_MAP: expected_length = 32'(MAP_BYTES);
+      TABLE_PILEUP: expected_length = 32'(PILEUP_BYTES);
       default: expected_length = coef_length;
     endcase
   end
@@ -271,7 +299,7 @@ module pmd_cal_loader
       group_error <= 1'b0;
       length_ok_q <= 1'b0;
     end else begin
-      type_error <= (desc_type_q > TABLE_COEF) || desc_reserved_q;
+      type_error <= (desc_type_q > TABLE_PILEUP) || desc_reserved_q;
       group_error <= (desc_type_q == TABLE_COEF) &&
           ((desc_groups_q == '0) || (group_end > 9'(GROUPS)));
       length_ok_q <= desc_length_q == expected_length;
@@ -302,6 +330,9 @@ module pmd_cal_loader
   pmd_load_error_e check_fault;
   logic            check_ok;
   logic            end_fault;
+  logic            pileup_copy;
+  logic            pileup_ready;
+  logic            mode_fault;
 
   always_comb begin
     check_fault = LOAD_OK;
@@ -320,6 +351,12 @@ module pmd_cal_loader
 
   assign check_ok = check_fault == LOAD_OK;
   assign end_fault = !calibrated_i && !(tables_q.rate && tables_q.air && tables_q.bad && tables_q.map);
+
+  // A verify pass writes nothing, so a PILEUP image whose CRC matched there stands for the
+  // copy that the write pass will load.
+  assign pileup_copy  = active_select_i.pileup ^ tables_q.pileup;
+  assign pileup_ready = loaded_q[pileup_copy].pileup || (tables_q.pileup && !writing);
+  assign mode_fault   = pileup_q && !pileup_ready;
 
   // The fetch starts one cycle after the state that asks for it, to keep the state
   // decode off the burst registers. Its address and length sources are stable then.
@@ -344,6 +381,7 @@ module pmd_cal_loader
       list_base_q  <= '0;
       list_count_q <= '0;
       degree_q     <= '0;
+      pileup_q     <= 1'b0;
       quiesce_q    <= 1'b0;
       write_pass_q <= 1'b0;
       slot_last_q  <= '0;
@@ -369,6 +407,7 @@ module pmd_cal_loader
             list_base_q  <= desc_base_i[ADDR_W-1:DESC_SHIFT];
             list_count_q <= desc_count_i;
             degree_q     <= degree_i;
+            pileup_q     <= pileup_i;
             quiesce_q    <= quiesce_i;
             write_pass_q <= 1'b0;
             slot_last_q  <= slot_last;
@@ -454,6 +493,9 @@ module pmd_cal_loader
             state_q <= S_REPORT;
           end else if (invalid) begin
             fault_q <= LOAD_ERR_INVALID;
+            state_q <= S_REPORT;
+          end else if (mode_fault) begin
+            fault_q <= LOAD_ERR_MODE_TABLE;
             state_q <= S_REPORT;
           end else if (quiesce_q && !write_pass_q) begin
             hold_q  <= 1'b1;
@@ -585,13 +627,46 @@ module pmd_cal_loader
       end
       if (crc_good) begin
         unique case (desc_type_q)
-          TABLE_RATE: tables_q.rate <= 1'b1;
-          TABLE_AIR:  tables_q.air <= 1'b1;
-          TABLE_BAD:  tables_q.bad <= 1'b1;
-          TABLE_MAP:  tables_q.map <= 1'b1;
+          TABLE_RATE:   tables_q.rate <= 1'b1;
+          TABLE_AIR:    tables_q.air <= 1'b1;
+          TABLE_BAD:    tables_q.bad <= 1'b1;
+          TABLE_MAP:    tables_q.map <= 1'b1;
+          TABLE_PILEUP: tables_q.pileup <= 1'b1;
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // LOADED BITS
+  // A descriptor clears the bit of the copy it writes once its early checks pass, where a COEF
+  // descriptor clears its valid bits, and sets it when its CRC matches.
+  logic              shadow_copy;
+  pmd_select_t [1:0] loaded_clear;
+  pmd_select_t [1:0] loaded_set;
+
+  assign shadow_copy = !select_of(active_select_i, desc_type_q);
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      loaded_clear[c] = '0;
+      loaded_set[c]   = '0;
+      if (state_q == S_CHECK && check_ok && writing && shadow_copy == c[0]) begin
+        loaded_clear[c] = table_bit(desc_type_q);
+      end
+      if (crc_good && writing && shadow_copy == c[0]) begin
+        loaded_set[c] = table_bit(desc_type_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        loaded_q[c] <= (loaded_q[c] & ~loaded_clear[c]) | loaded_set[c];
       end
     end
   end
@@ -640,6 +715,7 @@ module pmd_cal_loader
   assign tables_o         = tables_q;
   assign map_mask_valid_o = tables_q.map;
   assign map_mask_o       = map_mask;
+  assign loaded_o         = loaded_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -731,7 +807,60 @@ module pmd_cal_loader
   a_write_inactive_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_write_valid_o && table_write_o.table_id != TABLE_COEF |->
-      table_write_o.copy != active_select_i[table_write_o.table_id[1:0]]);
+      table_write_o.copy != select_of(active_select_i, table_write_o.table_id));
+
+  a_write_known_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write_valid_o |-> table_write_o.table_id <= TABLE_PILEUP);
+
+  // loaded bits
+  for (genvar c = 0; c < 2; c++) begin : g_loaded
+    for (genvar t = 0; t <= TABLE_PILEUP; t++) begin : g_table
+      if (t != TABLE_COEF) begin : g_copy
+        logic loaded;
+        logic active;  // the active epoch reads this copy
+        logic started;
+        logic matched;
+        logic written;
+
+        assign loaded  = select_of(loaded_q[c], 3'(t));
+        assign active  = select_of(active_select_i, 3'(t)) == 1'(c);
+        assign started = state_q == S_CHECK && check_fault == LOAD_OK && writing &&
+            desc_type_q == 3'(t) && !active;
+        assign matched = crc_good && writing && desc_type_q == 3'(t) && !active;
+        assign written = table_write_valid_o && table_write_o.table_id == 3'(t) &&
+            table_write_o.copy == 1'(c);
+
+        a_loaded_set_by_crc :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            loaded && !$past(loaded) |-> $past(matched));
+
+        a_loaded_cleared_at_start :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !loaded && $past(loaded) |-> $past(started));
+
+        // a copy under a write reads as not loaded until its CRC has matched
+        a_written_not_loaded :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) written |-> !loaded);
+
+        a_active_copy_kept :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            busy_o && $past(busy_o) && $past(loaded) && active |-> loaded);
+      end
+    end
+  end
+
+  a_verify_keeps_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(!writing) && $past(!writing, 2) |-> $stable(loaded_q));
+
+  a_mode_table_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_q |-> !pileup_q || pileup_ready);
+
+  a_mode_table_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == S_REPORT && fault_q == LOAD_ERR_MODE_TABLE |-> index_q == list_count_q);
 `endif
 
 endmodule

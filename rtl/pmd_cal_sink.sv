@@ -38,13 +38,17 @@ module pmd_cal_sink
   localparam int unsigned TABLE_ADDR_W = table_addr_width(CFG);
   localparam int unsigned TABLE_DATA_W = table_data_width(CFG);
   localparam int unsigned AIR_BEATS = air_beats(CFG);
+  localparam int unsigned PILEUP_BIN_W = pileup_bin_width(CFG);
+  localparam int unsigned SEGMENT_W = $clog2(RATE_SEGMENTS);
 
-  logic         [ SLOT_W-1:0] slot_q;  // even slot of the beat
-  logic         [GROUP_W-1:0] group_q;
-  logic         [       63:0] air_low_q;
-  logic         [ GROUPS-1:0] map_mask_q;
-  logic                       write_valid_q;
-  table_write_t               write_q;
+  logic         [      SLOT_W-1:0] slot_q;  // even slot of the beat
+  logic         [     GROUP_W-1:0] group_q;
+  logic         [            63:0] air_low_q;
+  logic         [   SEGMENT_W-1:0] segment_q;  // pile-up entry of the beat
+  logic         [PILEUP_BIN_W-1:0] bin_q;  // b - 1
+  logic         [      GROUPS-1:0] map_mask_q;
+  logic                            write_valid_q;
+  table_write_t                    write_q;
 
   // MAP ENTRIES
   logic         [ GROUPS-1:0] map_hits;
@@ -100,6 +104,24 @@ module pmd_cal_sink
     end
   end
 
+  // PILEUP SEGMENT AND BIN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_q <= '0;
+      bin_q     <= '0;
+    end else if (restart_i) begin
+      segment_q <= '0;
+      bin_q     <= '0;
+    end else if (beat_i) begin
+      if (bin_q == PILEUP_BIN_W'(CFG.BINS - 2)) begin
+        bin_q     <= '0;
+        segment_q <= segment_q + 1'b1;
+      end else begin
+        bin_q <= bin_q + 1'b1;
+      end
+    end
+  end
+
   // WRITE BUS
   logic                    write;
   logic [TABLE_ADDR_W-1:0] addr;
@@ -129,6 +151,10 @@ module pmd_cal_sink
       end
       TABLE_BAD: copy = !active_select_i.bad;
       TABLE_MAP: copy = !active_select_i.map;
+      TABLE_PILEUP: begin
+        copy = !active_select_i.pileup;
+        addr = TABLE_ADDR_W'({segment_q, bin_q});
+      end
       default: addr = TABLE_ADDR_W'({slot_q, group_q});
     endcase
   end
@@ -154,7 +180,7 @@ module pmd_cal_sink
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_kind_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_i |-> kind_i <= TABLE_COEF);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_i |-> kind_i <= TABLE_PILEUP);
 
   a_slot_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_q[0]);
@@ -162,6 +188,32 @@ module pmd_cal_sink
   a_group_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_i && kind_i == TABLE_COEF |-> 32'(group_q) < GROUPS);
+
+  // first beat of the current segment, (BINS - 1) * s
+  logic [BEAT_W-1:0] segment_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_base_q <= '0;
+    end else if (restart_i) begin
+      segment_base_q <= '0;
+    end else if (beat_i && bin_q == PILEUP_BIN_W'(CFG.BINS - 2)) begin
+      segment_base_q <= segment_base_q + BEAT_W'(CFG.BINS - 1);
+    end
+  end
+
+  a_pileup_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_i && kind_i == TABLE_PILEUP |-> index_i == segment_base_q + BEAT_W'(bin_q));
+
+  a_pileup_in_image :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_i && kind_i == TABLE_PILEUP |-> 32'(bin_q) < CFG.BINS - 1);
+
+  a_pileup_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write_valid_o && table_write_o.table_id == TABLE_PILEUP |->
+      table_write_o.copy != active_select_i.pileup);
 `endif
 
 endmodule

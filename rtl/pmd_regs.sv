@@ -50,6 +50,7 @@ module pmd_regs
     input logic                           commit_pending_i,
     input pmd_load_error_e                load_error_code_i,
     input logic            [         7:0] load_error_index_i,
+    input pmd_select_t     [         1:0] loaded_i,
 
     // interrupt events
     input logic ev_load_done_i,
@@ -99,6 +100,7 @@ module pmd_regs
   localparam int unsigned LOAD_QUIESCE = 1;
   localparam int unsigned LOAD_ERROR_LSB = 8;
   localparam int unsigned LOAD_INDEX_LSB = 16;
+  localparam int unsigned LOADED_COPY1_LSB = 8;
 
   // STORAGE
   logic                                          enable_q;
@@ -148,6 +150,16 @@ module pmd_regs
   assign new_degree = DEGREE_W'((32'(params_q.degree) & ~byte_mask) | (pwdata_i & byte_mask));
   assign new_flux_ref = (params_q.flux_ref & ~byte_mask) | (pwdata_i & byte_mask);
   assign new_rate_shift = RATE_SHIFT_W'((32'(params_q.rate_shift) & ~byte_mask) | (pwdata_i & byte_mask));
+
+  // LOADED
+  // Bit t of a copy's field is the table of type t, so the COEF position stays 0.
+  logic [1:0][5:0] loaded;
+
+  for (genvar c = 0; c < 2; c++) begin : g_loaded
+    assign loaded[c] = {
+      loaded_i[c].pileup, 1'b0, loaded_i[c].map, loaded_i[c].bad, loaded_i[c].air, loaded_i[c].rate
+    };
+  end
 
   // DECODE
   // current is the register as read, merged the word a write would leave.
@@ -254,6 +266,7 @@ module pmd_regs
         current = 32'(load_busy_i) | (32'(commit_pending_i) << 1) | (32'(hold_header_i) << 2)
             | (32'(load_error_code_i) << LOAD_ERROR_LSB) | (32'(load_error_index_i) << LOAD_INDEX_LSB);
       end
+      REG_LOADED: current = 32'(loaded[0]) | (32'(loaded[1]) << LOADED_COPY1_LSB);
       REG_VIEW_COUNT: current = counters_i[0];
       REG_ORPHAN_COUNT: current = counters_i[1];
       REG_CUT_COUNT: current = counters_i[2];
@@ -540,6 +553,19 @@ module pmd_regs
   enable_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !penable_i)
   else $error("PENABLE still high after the transfer completed");
+
+  // LOADED
+  loaded_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && pwrite_i && address == REG_LOADED |=> pslverr_o)
+  else $error("write to LOADED accepted");
+
+  loaded_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && !pwrite_i && address == REG_LOADED |=>
+      prdata_o[31:14] == '0 && prdata_o[12] == 1'b0 && prdata_o[7:6] == '0 && prdata_o[4] == 1'b0 &&
+      prdata_o[13] == $past(loaded_i[1].pileup) && prdata_o[5] == $past(loaded_i[0].pileup))
+  else $error("LOADED fields misplaced");
 `endif
 
 endmodule

@@ -190,6 +190,7 @@ module pmd_top
   pmd_select_t                                                        load_tables;
   logic                                                               load_map_mask_valid;
   logic            [    GROUPS-1:0]                                   load_map_mask;
+  pmd_select_t     [           1:0]                                   loaded;
   logic                                                               hold_request;
   logic                                                               hold_granted;
   logic                                                               load_lost;
@@ -443,6 +444,7 @@ module pmd_top
       .desc_base_i        (desc_base),
       .desc_count_i       (desc_count),
       .degree_i           (staged_params.degree),
+      .pileup_i           (staged_params.modes[MODE_PILEUP]),
       .quiesce_i          (quiesce),
       .active_select_i    (select[active_epoch]),
       .active_mask_i      (group_mask[active_epoch]),
@@ -459,7 +461,8 @@ module pmd_top
       .lost_o             (load_lost),
       .tables_o           (load_tables),
       .map_mask_valid_o   (load_map_mask_valid),
-      .map_mask_o         (load_map_mask)
+      .map_mask_o         (load_map_mask),
+      .loaded_o           (loaded)
   );
 
   // VIEW SEQUENCER
@@ -566,6 +569,7 @@ module pmd_top
       .commit_pending_i  (commit_pending),
       .load_error_code_i (load_error_code),
       .load_error_index_i(load_error_index),
+      .loaded_i          (loaded),
       .ev_load_done_i    (load_done),
       .ev_load_error_i   (load_error),
       .ev_commit_i       (ev_commit),
@@ -685,11 +689,39 @@ module pmd_top
       |-> cycle_q - oldest_input <= u_distrib.ISSUE_WAIT_BOUND + PROGRESS_BOUND);
 
   // TABLE OWNERSHIP
+  function automatic logic select_of(pmd_select_t selects, pmd_table_e table_id);
+    unique case (table_id)
+      TABLE_RATE:   return selects.rate;
+      TABLE_AIR:    return selects.air;
+      TABLE_BAD:    return selects.bad;
+      TABLE_MAP:    return selects.map;
+      TABLE_PILEUP: return selects.pileup;
+      default:      return 1'b0;
+    endcase
+  endfunction
+
   table_write_owned :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       table_write_valid && table_write.table_id != TABLE_COEF |->
       load_busy && !commit_pending &&
-      table_write.copy != select[active_epoch][table_write.table_id[1:0]]);
+      table_write.copy != select_of(select[active_epoch], table_write.table_id));
+
+  // Neither epoch that still has pixels in flight may see its copy of a table rewritten, and an
+  // epoch that runs pile-up correction selects a loaded PILEUP copy.
+  for (genvar e = 0; e < 2; e++) begin : g_epoch_tables
+    logic live;
+
+    assign live = (active_epoch == 1'(e)) || (u_view_seq.in_flight_q[e] != '0);
+
+    table_write_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        table_write_valid && table_write.table_id != TABLE_COEF && live |->
+        table_write.copy != select_of(select[e], table_write.table_id));
+
+    pileup_copy_loaded :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        live && params[e].modes[MODE_PILEUP] |-> loaded[select[e].pileup].pileup);
+  end
 
   live_group_write :
   assert property (@(posedge clk_i) disable iff (!rst_n)

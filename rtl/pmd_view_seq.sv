@@ -243,7 +243,25 @@ module pmd_view_seq
   ));
 
   a_first_commit_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && !calibrated_q |-> &load_tables_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && !calibrated_q |->
+      load_tables_i.rate && load_tables_i.air && load_tables_i.bad && load_tables_i.map);
+
+  // A list that ends in an error, MODE_TABLE included, commits nothing.
+  a_refused_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_error_i |=> !pending_q && $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
+      $stable(params_q) && $stable(out_shift_q) && $stable(gains_q));
+
+  logic active_pileup;
+  logic next_pileup;
+
+  assign active_pileup = select_q[epoch_q].pileup;
+  assign next_pileup   = active_pileup ^ load_tables_i.pileup;
+
+  a_pileup_select_derived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |=> active_pileup == $past(next_pileup));
 
   a_shadow_drained_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -16,6 +16,7 @@ module pmd_cal_loader_formal
     input logic        [           7:0] desc_count_i,
     input logic        [  DEGREE_W-1:0] degree_i,
     input logic                         quiesce_i,
+    input logic                         pileup_i,
     input pmd_select_t                  active_select_i,
     input logic        [CFG.GROUPS-1:0] active_mask_i,
     input logic                         calibrated_i,
@@ -105,6 +106,7 @@ module pmd_cal_loader_formal
       .desc_base_i        (desc_base_i),
       .desc_count_i       (desc_count_i),
       .degree_i           (degree_i),
+      .pileup_i           (pileup_i),
       .quiesce_i          (quiesce_i),
       .active_select_i    (select),
       .active_mask_i      (mask),
@@ -554,7 +556,7 @@ module pmd_cal_loader_formal
 
       // registered checks
       if (checks_settled) begin
-        assert (u_loader.type_error == ((u_loader.desc_type_q > 3'(TABLE_COEF)) ||
+        assert (u_loader.type_error == ((u_loader.desc_type_q > 3'(TABLE_PILEUP)) ||
             u_loader.desc_reserved_q));
         assert (u_loader.group_error == (coef_run && (u_loader.desc_groups_q == '0 ||
             range_end > 9'(CFG.GROUPS))));
@@ -567,7 +569,7 @@ module pmd_cal_loader_formal
 
       // an image that passed its checks
       if (state == S_DATA || state == S_CRC) begin
-        assert (u_loader.desc_type_q <= 3'(TABLE_COEF));
+        assert (u_loader.desc_type_q <= 3'(TABLE_PILEUP));
         assert (u_loader.u_groups.range_q == range);
       end
       if ((state == S_DATA || state == S_CRC) && coef_run) begin

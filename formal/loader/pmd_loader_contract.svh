@@ -24,8 +24,12 @@ pmd_pkg::pmd_table_e contract_write_table;
 logic contract_write_copy;
 logic [pmd_pkg::group_width(CFG)-1:0] contract_write_index;
 pmd_pkg::pmd_select_t contract_select;
+logic [2:0] contract_select_bit;  // PILEUP's select sits above MAP's
 logic [CFG.GROUPS-1:0] contract_mask;
 logic contract_calibrated;
+
+assign contract_select_bit = (contract_write_table == pmd_pkg::TABLE_PILEUP) ? 3'd4 :
+    contract_write_table;
 
 // HISTORY
 logic busy_q;
@@ -97,9 +101,9 @@ always_comb begin
     // table writes go to the copy that the active epoch does not select
     if (contract_write_valid) begin
       `PMD_LOADER_RULE(contract_busy && !contract_done && !contract_error)
-      `PMD_LOADER_RULE(contract_write_table <= pmd_pkg::TABLE_COEF)
+      `PMD_LOADER_RULE(contract_write_table <= pmd_pkg::TABLE_PILEUP)
       if (contract_write_table != pmd_pkg::TABLE_COEF) begin
-        `PMD_LOADER_RULE(contract_write_copy != contract_select[contract_write_table[1:0]])
+        `PMD_LOADER_RULE(contract_write_copy != contract_select[contract_select_bit])
       end
     end
 

@@ -247,7 +247,7 @@ module pmd_view_seq_formal
       if (write_valid_i && write_table_i != TABLE_COEF) begin
         for (int unsigned e = 0; e < 2; e++) begin
           if (live[e]) begin
-            assert (select[e][write_table_i[1:0]] != write_copy_i);
+            assert (select[e][(write_table_i == TABLE_PILEUP) ? 3'd4 : write_table_i] != write_copy_i);
           end
         end
       end
