@@ -28,8 +28,9 @@ module tb_cal_loader
     input logic [                      63:0] desc_base_i,
     input logic [                       7:0] desc_count_i,
     input logic [              DEGREE_W-1:0] degree_i,
+    input logic                              pileup_i,
     input logic                              quiesce_i,
-    input logic [                       3:0] active_select_i,
+    input logic [                       4:0] active_select_i,
     input logic [PMD_CFG_DEFAULT.GROUPS-1:0] active_mask_i,
     input logic                              calibrated_i,
 
@@ -48,9 +49,11 @@ module tb_cal_loader
     output logic [                       3:0] error_code_o,
     output logic [                       7:0] error_index_o,
     output logic                              lost_o,
-    output logic [                       3:0] tables_o,
+    output logic [                       4:0] tables_o,
     output logic                              map_mask_valid_o,
     output logic [PMD_CFG_DEFAULT.GROUPS-1:0] map_mask_o,
+    // copy c in bits [5c+4:5c]
+    output logic [                       9:0] loaded_o,
 
     output logic [15:0] cfg_bins,
     output logic [15:0] cfg_materials,
@@ -64,9 +67,10 @@ module tb_cal_loader
 
   `include "pmd_payload.svh"
 
-  table_write_t    table_write;
-  pmd_load_error_e error_code;
-  pmd_select_t     tables;
+  table_write_t          table_write;
+  pmd_load_error_e       error_code;
+  pmd_select_t           tables;
+  pmd_select_t     [1:0] loaded;
 
   pmd_cal_loader #(
       .CFG          (CFG),
@@ -95,6 +99,7 @@ module tb_cal_loader
       .desc_base_i        (desc_base_i),
       .desc_count_i       (desc_count_i),
       .degree_i           (degree_i),
+      .pileup_i           (pileup_i),
       .quiesce_i          (quiesce_i),
       .active_select_i    (pmd_select_t'(active_select_i)),
       .active_mask_i      (active_mask_i),
@@ -111,7 +116,8 @@ module tb_cal_loader
       .lost_o             (lost_o),
       .tables_o           (tables),
       .map_mask_valid_o   (map_mask_valid_o),
-      .map_mask_o         (map_mask_o)
+      .map_mask_o         (map_mask_o),
+      .loaded_o           (loaded)
   );
 
   assign write_table_o  = table_write.table_id;
@@ -120,6 +126,7 @@ module tb_cal_loader
   assign write_data_o   = table_write.data;
   assign error_code_o   = error_code;
   assign tables_o       = tables;
+  assign loaded_o       = loaded;
 
   assign cfg_bins       = 16'(CFG.BINS);
   assign cfg_materials  = 16'(CFG.MATERIALS);

@@ -15,11 +15,14 @@ SEED = 20251220
 WATCHDOG_CYCLES = 400000
 MEMORY_SIZE = 1 << 22
 
-RATE, AIR, BAD, MAP, COEF = range(5)
-TABLE_NAMES = ["RATE", "AIR", "BAD", "MAP", "COEF"]
+RATE, AIR, BAD, MAP, COEF, PILEUP = range(6)
+TABLE_NAMES = ["RATE", "AIR", "BAD", "MAP", "COEF", "PILEUP"]
+COPY_TABLES = (RATE, AIR, BAD, MAP, PILEUP)
+SELECT_BIT = {RATE: 0, AIR: 1, BAD: 2, MAP: 3, PILEUP: 4}  # bit in a select set (pmd_select_t)
+SELECT_W = 5
 
 OK, E_AXI, E_CRC, E_TYPE, E_ALIGN, E_LENGTH, E_GROUP, E_LIVE = range(8)
-E_INVALID, E_INCOMPLETE, E_MAP_ENTRY, E_LOST = 8, 9, 10, 11
+E_INVALID, E_INCOMPLETE, E_MAP_ENTRY, E_LOST, E_MODE_TABLE = 8, 9, 10, 11, 12
 COEF_DATA_MASK = 0x00FFFFFF_00FFFFFF
 
 
@@ -41,6 +44,10 @@ class Config:
     def air_beats(self):
         return (self.bins + 3) // 4
 
+    @property
+    def pileup_bin_width(self):
+        return max(1, (self.bins - 2).bit_length())
+
     def terms(self, degree):
         return math.comb(self.bins + degree, degree)
 
@@ -60,6 +67,7 @@ class Config:
             BAD: self.pixels // 8,
             MAP: self.pixels,
             COEF: count * self.padded_slots(degree) * 4,
+            PILEUP: 256 * (self.bins - 1),
         }[kind]
 
 
@@ -105,6 +113,19 @@ def coef_image(cfg, rng, degree, count):
     return bytes(out)
 
 
+def pileup_image(cfg, rng):
+    """Entries (p0, p1) of every segment and bin, with junk in bits [31:24] of each word."""
+    out = bytearray()
+    for _ in range(32 * (cfg.bins - 1)):
+        for _ in range(2):
+            out += (rng.getrandbits(24) | (rng.getrandbits(8) << 24)).to_bytes(4, "little")
+    return bytes(out)
+
+
+def select_set(kinds):
+    return sum(1 << SELECT_BIT[k] for k in kinds)
+
+
 @dataclass
 class Descriptor:
     kind: int
@@ -136,6 +157,11 @@ def expected_writes(cfg, desc, copy, limit_beats=None):
     if desc.kind in (RATE, BAD, MAP):
         for i in range(beats):
             out.append((desc.kind, copy, i, words[i], full))
+    elif desc.kind == PILEUP:
+        for i in range(beats):
+            segment, bin_index = divmod(i, cfg.bins - 1)
+            addr = (segment << cfg.pileup_bin_width) | bin_index
+            out.append((PILEUP, copy, addr, words[i], COEF_DATA_MASK))
     elif desc.kind == AIR:
         entries = beats // cfg.air_beats
         for p in range(entries):
@@ -164,6 +190,7 @@ class Outcome:
     tables: int = 0
     map_mask: int = 0
     lost: bool = False
+    loaded: int = 0
 
 
 class LoaderModel:
@@ -172,15 +199,25 @@ class LoaderModel:
     def __init__(self, cfg):
         self.cfg = cfg
         self.valid = {}  # group -> degree
+        self.loaded = [set(), set()]  # loaded tables of each copy
 
-    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults):
-        cfg = self.cfg
+    def loaded_bits(self):
+        return select_set(self.loaded[0]) | (select_set(self.loaded[1]) << SELECT_W)
+
+    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup=False):
+        outcome = self._run(descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup)
+        outcome.loaded = self.loaded_bits()
+        return outcome
+
+    def _run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup):
         if descs and base % 32:
             return Outcome(E_ALIGN, 0)
         passes = [False, True] if quiesce else [True]
         outcome = None
         for writing in passes:
-            outcome = self._pass(descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults)
+            outcome = self._pass(
+                descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup
+            )
             if outcome.code != OK:
                 if quiesce and writing:
                     outcome.code = E_LOST
@@ -188,7 +225,7 @@ class LoaderModel:
                 return outcome
         return outcome
 
-    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults):
+    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup):
         cfg = self.cfg
         out = Outcome()
         touched = set()
@@ -201,7 +238,7 @@ class LoaderModel:
                 out.code = E_AXI
                 return out
             reserved = d.word0_extra & 0xFF0000F8
-            if d.kind > 4 or reserved:
+            if d.kind > PILEUP or reserved:
                 out.code = E_TYPE
                 return out
             if d.source % 8:
@@ -225,7 +262,7 @@ class LoaderModel:
             if d.kind == MAP:
                 map_mask = 0
             beats = length // 8
-            copy = None if d.kind == COEF else 1 - (active_select >> d.kind & 1)
+            copy = None if d.kind == COEF else 1 - (active_select >> SELECT_BIT[d.kind] & 1)
             error_beat = faults.get(("data", i))
             if d.kind == MAP:
                 for beat in range(beats):
@@ -239,9 +276,14 @@ class LoaderModel:
                     out.code = E_AXI
                 if writing:
                     out.writes += expected_writes(cfg, d, copy, error_beat)
+                    # the bit clears once the checks before the image read have passed
+                    if copy is not None:
+                        self.loaded[copy].discard(d.kind)
                 return out
             if writing:
                 out.writes += expected_writes(cfg, d, copy)
+                if copy is not None:
+                    self.loaded[copy].discard(d.kind)
             if d.kind == MAP:
                 for b in d.data:
                     map_mask |= 1 << b
@@ -256,16 +298,25 @@ class LoaderModel:
                         self.valid[g] = degree
             else:
                 tables.add(d.kind)
+                if writing:
+                    self.loaded[copy].add(d.kind)
         out.index = len(descs)
-        out.tables = sum(1 << t for t in tables)
+        out.tables = select_set(tables)
         out.map_mask = map_mask
-        if not calibrated and tables != {RATE, AIR, BAD, MAP}:
+        if not calibrated and not {RATE, AIR, BAD, MAP} <= tables:
             out.code = E_INCOMPLETE
             return out
         new_mask = map_mask if MAP in tables else active_mask
         for g in range(cfg.groups):
             if new_mask >> g & 1 and g not in touched and self.valid.get(g) != degree:
                 out.code = E_INVALID
+                return out
+        if pileup:
+            new_copy = (active_select >> SELECT_BIT[PILEUP] & 1) ^ (PILEUP in tables)
+            # the verify pass writes nothing, so a PILEUP image whose CRC matched stands for its copy
+            verified = not writing and PILEUP in tables
+            if not verified and PILEUP not in self.loaded[new_copy]:
+                out.code = E_MODE_TABLE
                 return out
         return out
 
@@ -330,6 +381,7 @@ class Bench:
         dut.desc_base_i.value = 0
         dut.desc_count_i.value = 0
         dut.degree_i.value = 1
+        dut.pileup_i.value = 0
         dut.quiesce_i.value = 0
         dut.active_select_i.value = 0
         dut.active_mask_i.value = 0
@@ -339,6 +391,9 @@ class Bench:
         await ClockCycles(dut.clk_i, 4)
         dut.rst_ni.value = 1
         await ClockCycles(dut.clk_i, 2)
+        await ReadOnly()
+        assert int(dut.loaded_o.value) == 0, "loaded bits set after reset"
+        await RisingEdge(dut.clk_i)
 
     async def _monitor(self):
         dut = self.dut
@@ -359,6 +414,7 @@ class Bench:
                         int(dut.write_copy_o.value),
                         int(dut.write_addr_o.value),
                         int(dut.write_data_o.value),
+                        int(dut.loaded_o.value),
                     )
                 )
             if int(dut.m_axi_arvalid.value) and not arvalid_prev:
@@ -385,7 +441,9 @@ class Bench:
     def place(self, addr, data):
         self.ram.write(addr, data)
 
-    async def run_list(self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0):
+    async def run_list(
+        self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0, pileup=False
+    ):
         dut = self.dut
         faults = faults or {}
         for i, d in enumerate(descs):
@@ -398,7 +456,7 @@ class Bench:
             else:
                 self.ram.error_addrs.add((descs[i].source & ~7) + 8 * beat)
         expected = self.model.run(
-            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults
+            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults, pileup
         )
         self.writes = []
         self.ar_log = []
@@ -406,6 +464,7 @@ class Bench:
         dut.desc_base_i.value = base
         dut.desc_count_i.value = len(descs)
         dut.degree_i.value = degree
+        dut.pileup_i.value = int(pileup)
         dut.quiesce_i.value = int(quiesce)
         dut.active_select_i.value = self.active_select
         dut.active_mask_i.value = self.active_mask
@@ -416,6 +475,8 @@ class Bench:
         dut.desc_base_i.value = 0
         dut.desc_count_i.value = 0
         dut.quiesce_i.value = 0
+        # the mode is captured with the list, so a later change of the staged value has no effect
+        dut.pileup_i.value = int(not pileup)
         await ReadOnly()
         assert int(dut.error_code_o.value) == OK and int(dut.error_index_o.value) == 0, (
             "ERROR and INDEX not cleared when the list is captured"
@@ -453,6 +514,7 @@ class Bench:
         code = int(dut.error_code_o.value)
         index = int(dut.error_index_o.value)
         busy = int(dut.busy_o.value)
+        loaded = int(dut.loaded_o.value)
         if result[1]:
             # idle gap so that a beat left over from an undrained burst is seen by the monitor
             await ClockCycles(dut.clk_i, 24)
@@ -468,6 +530,7 @@ class Bench:
             index=index,
             holds=holds,
             busy=busy,
+            loaded=loaded,
         )
 
     def check(self, expected, got, label):
@@ -497,7 +560,32 @@ class Bench:
                 assert w[1] == copy, f"{label}: write {n} copy {w[1]} expected {copy}"
             assert w[2] == addr, f"{label}: write {n} addr {w[2]:#x} expected {addr:#x}"
             assert (w[3] & mask) == (data & mask), f"{label}: write {n} data {w[3]:#x} expected {data:#x}"
+        assert got["loaded"] == expected.loaded, (
+            f"{label}: loaded bits {got['loaded']:#05x} expected {expected.loaded:#05x}"
+        )
+        self.check_cleared_while_written(label)
         dut._log.info("%s: code %d, %d writes, %d bursts", label, got["code"], len(self.writes), len(self.ar_log))
+
+    def check_cleared_while_written(self, label):
+        """The loaded bit of a copy reads 0 in the middle of every image written into it."""
+        start = 0
+        while start < len(self.writes):
+            table, copy = self.writes[start][:2]
+            end = start + 1
+            # an image ends where the table or copy changes or the address starts again
+            while (
+                end < len(self.writes)
+                and self.writes[end][:2] == (table, copy)
+                and self.writes[end][2] > self.writes[end - 1][2]
+            ):
+                end += 1
+            if table in SELECT_BIT and end - start >= 4:
+                loaded = self.writes[(start + end) // 2][4]
+                bit = SELECT_BIT[table] + SELECT_W * copy
+                assert not loaded >> bit & 1, (
+                    f"{label}: {TABLE_NAMES[table]} copy {copy} reads loaded while it is written"
+                )
+            start = end
 
     def commit(self, expected):
         """Apply a good list the way the view sequencer would."""
@@ -606,7 +694,11 @@ async def test_descriptor_errors(dut):
         return Descriptor(COEF, coef_image(cfg, rng, degree, count), 0x40000, first, count, length=length)
 
     cases = [
-        ("type 5", [rate(), Descriptor(5, bytes(512), 0x50000)], None),
+        ("type 6", [rate(), Descriptor(6, bytes(512), 0x50000)], None),
+        ("type 7", [rate(), Descriptor(7, bytes(cfg.table_bytes(PILEUP)), 0x50000)], None),
+        ("pileup length", [rate(), Descriptor(PILEUP, bytes(cfg.table_bytes(PILEUP) - 8), 0x50000)], None),
+        ("pileup long", [Descriptor(PILEUP, bytes(cfg.table_bytes(PILEUP) + 256), 0x50000)], None),
+        ("pileup reserved", [Descriptor(PILEUP, bytes(cfg.table_bytes(PILEUP)), 0x50000, word0_extra=0x10)], None),
         ("reserved bits", [Descriptor(RATE, rate_image(rng), 0x50000, word0_extra=0x08)], None),
         ("reserved high", [Descriptor(RATE, rate_image(rng), 0x50000, word0_extra=0x01000000)], None),
         ("type before align", [Descriptor(6, bytes(512), 0x50004)], None),
@@ -744,7 +836,9 @@ async def test_quiesced(dut):
     corrupted[16] ^= 0xFF
     seen = Descriptor(COEF, bytes(corrupted), good.source, 0, 2, crc=zlib.crc32(good.data))
     seen.degree = degree
-    expected = Outcome(E_LOST, 0, writes=expected_writes(cfg, seen, None), lost=True)
+    expected = Outcome(
+        E_LOST, 0, writes=expected_writes(cfg, seen, None), lost=True, loaded=bench.model.loaded_bits()
+    )
 
     def flip():
         bench.ram.write(good.source, bytes(corrupted))
@@ -761,3 +855,181 @@ async def test_quiesced(dut):
     expected, got = await bench.run_list(descs, 0x2000, degree)
     bench.check(expected, got, "after lost")
     assert expected.code == E_INVALID
+
+
+def full_list_with_pileup(cfg, rng, source, degree, map_groups, coef_groups):
+    descs = full_list(cfg, rng, source, degree, map_groups, coef_groups)
+    descs.insert(rng.randrange(len(descs) + 1), Descriptor(PILEUP, pileup_image(cfg, rng), 0))
+    return lay_out(descs, source)
+
+
+async def expect(bench, label, code, descs, base=0x2000, degree=None, commit=True, **options):
+    """Run a list, check it against the model and, when it succeeds, commit it."""
+    degree = bench.cfg.max_degree if degree is None else degree
+    expected, got = await bench.run_list(descs, base, degree, **options)
+    bench.check(expected, got, label)
+    assert expected.code == code, f"{label}: the model gives code {expected.code}, the test means {code}"
+    if code == OK and commit:
+        bench.commit(expected)
+    return expected, got
+
+
+def loaded(bench, kind, copy):
+    return kind in bench.model.loaded[copy]
+
+
+@cocotb.test()
+async def test_pileup_image(dut):
+    """PILEUP beats on the write bus: the shadow copy, {segment, b - 1} and the image data."""
+    bench = await setup(dut, SEED + 7, latency=True)
+    cfg = bench.cfg
+    rng = bench.rng
+    degree = cfg.max_degree
+    descs = full_list_with_pileup(cfg, rng, 0x10000, degree, [0, 1, 2], (0, 3))
+    await expect(bench, "first list with pileup", OK, descs, base=0x1000, pileup=True)
+    assert bench.active_select >> SELECT_BIT[PILEUP] & 1
+    # alone, from 24 bytes below a 4 KB boundary, into copy 0 with the mode off
+    descs = [Descriptor(PILEUP, pileup_image(cfg, rng), 0x4_0000 - 24)]
+    await expect(bench, "pileup into copy 0", OK, descs)
+    # twice in one list with the mode on: the second image is the one left in the copy
+    descs = lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0) for _ in range(2)], 0x5_0000)
+    await expect(bench, "pileup twice", OK, descs, pileup=True)
+    # back to back with no memory latency
+    bench.ram.latency = False
+    bench.ram.ar_channel.set_pause_generator(None)
+    bench.ram.r_channel.set_pause_generator(None)
+    descs = lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0), Descriptor(RATE, rate_image(rng), 0)], 0x6_0000)
+    await expect(bench, "pileup back to back", OK, descs, pileup=True)
+
+
+@cocotb.test()
+async def test_loaded_bits(dut):
+    """Loaded bits: cleared when the image read starts, set by a matching CRC, left clear by an abort."""
+    bench = await setup(dut, SEED + 8, latency=True)
+    cfg = bench.cfg
+    rng = bench.rng
+    degree = cfg.max_degree
+    for n in range(2):
+        descs = full_list_with_pileup(cfg, rng, 0x10000, degree, [0, 1], (2 * n, 2))
+        await expect(bench, f"full list {n}", OK, descs, pileup=bool(n))
+    assert all(loaded(bench, kind, copy) for kind in COPY_TABLES for copy in range(2))
+
+    # a quiesced verify pass that fails writes nothing and clears no bit
+    wrong = Descriptor(PILEUP, pileup_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 0x100
+    descs = lay_out([Descriptor(RATE, rate_image(rng), 0), wrong], 0x20000)
+    _, got = await expect(bench, "quiesced verify error", E_CRC, descs, quiesce=True, pileup=True)
+    assert got["holds"] == 0
+    assert all(loaded(bench, kind, copy) for kind in COPY_TABLES for copy in range(2))
+
+    # the write pass of a quiesced list clears and sets like a normal list
+    descs = lay_out([Descriptor(RATE, rate_image(rng), 0), Descriptor(PILEUP, pileup_image(cfg, rng), 0)], 0x20000)
+    descs.append(Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2))
+    descs = lay_out(descs, 0x20000)
+    _, got = await expect(bench, "quiesced write pass", OK, descs, quiesce=True, pileup=True)
+    assert got["holds"] == 1
+
+    # aborted lists, with a good PILEUP in between so that each abort meets a loaded copy
+    air_beats = cfg.table_bytes(AIR) // 8
+    pileup_wrong = Descriptor(PILEUP, pileup_image(cfg, rng), 0)
+    pileup_wrong.crc = zlib.crc32(pileup_wrong.data) ^ 1
+    cases = [
+        ("air axi mid image", [Descriptor(AIR, air_image(cfg, rng), 0)], {("data", 0): air_beats // 2}, E_AXI, True),
+        ("pileup axi mid image", [Descriptor(PILEUP, pileup_image(cfg, rng), 0)], {("data", 0): 40}, E_AXI, True),
+        ("rate axi first beat", [Descriptor(RATE, rate_image(rng), 0)], {("data", 0): 0}, E_AXI, True),
+        ("pileup length", [Descriptor(PILEUP, bytes(cfg.table_bytes(PILEUP) + 8), 0)], None, E_LENGTH, False),
+        ("pileup reload", [Descriptor(PILEUP, pileup_image(cfg, rng), 0)], None, OK, True),
+        ("pileup crc", [pileup_wrong], None, E_CRC, True),
+    ]
+    if cfg.groups < 256:
+        bad_map = bytearray(map_image(cfg, rng, [0, 1]))
+        bad_map[cfg.pixels // 2 + 1] = cfg.groups
+        cases.append(("map entry", [Descriptor(MAP, bytes(bad_map), 0)], None, E_MAP_ENTRY, True))
+    for label, descs, faults, code, changes in cases:
+        before = bench.model.loaded_bits()
+        await expect(bench, label, code, lay_out(descs, 0x30000), faults=faults)
+        after = bench.model.loaded_bits()
+        dut._log.info("%s: loaded %#05x -> %#05x", label, before, after)
+        assert (after != before) == changes, f"{label}: the case does not do what it means"
+
+    # a good list sets them again
+    descs = full_list_with_pileup(cfg, rng, 0x40000, degree, [0, 1], (4, 2))
+    await expect(bench, "full list again", OK, descs)
+
+
+@cocotb.test()
+async def test_mode_table(dut):
+    """MODE_TABLE at the end of a list with pile-up enabled and its PILEUP copy not loaded."""
+    bench = await setup(dut, SEED + 9, latency=True)
+    cfg = bench.cfg
+    rng = bench.rng
+    degree = cfg.max_degree
+
+    def air():
+        return lay_out([Descriptor(AIR, air_image(cfg, rng), 0)], 0x30000)
+
+    # INCOMPLETE comes first
+    descs = [d for d in full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2)) if d.kind != BAD]
+    await expect(bench, "incomplete with pileup", E_INCOMPLETE, descs, pileup=True)
+
+    # a first list without PILEUP and with the mode off commits
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2))
+    await expect(bench, "first list, mode off", OK, descs)
+
+    # the mode on without a loaded copy is refused, with INDEX = DESC_COUNT
+    _, got = await expect(bench, "air with pileup", E_MODE_TABLE, air(), pileup=True)
+    assert got["index"] == 1
+    await expect(bench, "empty with pileup", E_MODE_TABLE, [], pileup=True)
+    descs = lay_out([Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 2, 2)], 0x20000)
+    _, got = await expect(bench, "quiesced verify, no pileup", E_MODE_TABLE, descs, quiesce=True, pileup=True)
+    assert got["holds"] == 0
+
+    # INVALID comes before MODE_TABLE
+    descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0, 5]), 0)], 0x30000)
+    await expect(bench, "invalid with pileup", E_INVALID, descs, pileup=True)
+
+    # a PILEUP whose CRC fails is no load
+    wrong = Descriptor(PILEUP, pileup_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 2
+    await expect(bench, "pileup crc", E_CRC, lay_out([wrong], 0x30000), pileup=True)
+    await expect(bench, "air with pileup after crc", E_MODE_TABLE, air(), pileup=True)
+
+    # a good PILEUP in a list that aborts later loads the copy that is not selected, which
+    # does not help a list that leaves the select as it is
+    wrong = Descriptor(AIR, air_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 8
+    descs = lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0), wrong], 0x30000)
+    await expect(bench, "pileup then air crc", E_CRC, descs, pileup=True)
+    assert loaded(bench, PILEUP, 1) and not loaded(bench, PILEUP, 0)
+    await expect(bench, "empty with pileup, other copy loaded", E_MODE_TABLE, [], pileup=True)
+
+    # a quiesced list whose verify pass matched a PILEUP CRC counts it as loaded
+    descs = [Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)]
+    descs.append(Descriptor(PILEUP, pileup_image(cfg, rng), 0))
+    _, got = await expect(bench, "quiesced with pileup", OK, lay_out(descs, 0x20000), quiesce=True, pileup=True)
+    assert got["holds"] == 1
+
+    # the active copy is loaded now, so lists without PILEUP pass
+    await expect(bench, "air with pileup, copy loaded", OK, air(), pileup=True)
+    await expect(bench, "empty with pileup, copy loaded", OK, [], pileup=True)
+
+    # an aborted PILEUP leaves the other copy not loaded, and a list that would select it is refused
+    await expect(
+        bench,
+        "pileup aborted",
+        E_AXI,
+        lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0)], 0x30000),
+        faults={("data", 0): 3},
+        pileup=True,
+    )
+    await expect(bench, "empty with pileup, active copy", OK, [], pileup=True)
+
+    # loading PILEUP with the mode off is allowed, and the mode may then be enabled alone
+    await expect(bench, "pileup, mode off", OK, lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0)], 0x30000))
+    await expect(bench, "enable pileup", OK, [], pileup=True)
+
+    # the copy left behind by the aborted list is the one a PILEUP list now writes
+    descs = lay_out([Descriptor(PILEUP, pileup_image(cfg, rng), 0), Descriptor(BAD, bad_image(cfg, rng), 0)], 0x30000)
+    await expect(bench, "pileup and bad with pileup", OK, descs, pileup=True)
+    # a mode-off commit after a refused one
+    await expect(bench, "air without pileup", OK, air())
