@@ -831,13 +831,25 @@ module pmd_cal_loader
         assign written = table_write_valid_o && table_write_o.table_id == 3'(t) &&
             table_write_o.copy == 1'(c);
 
+        // The causes are registered here, because a simulator may sample $past of a
+        // combinational term after the edge has updated its inputs.
+        logic loaded_q1;
+        logic started_q1;
+        logic matched_q1;
+
+        always_ff @(posedge clk_i) begin
+          loaded_q1  <= loaded;
+          started_q1 <= started;
+          matched_q1 <= matched;
+        end
+
         a_loaded_set_by_crc :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            loaded && !$past(loaded) |-> $past(matched));
+            loaded && !loaded_q1 |-> matched_q1);
 
         a_loaded_cleared_at_start :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            !loaded && $past(loaded) |-> $past(started));
+            !loaded && loaded_q1 |-> started_q1);
 
         // a copy under a write reads as not loaded until its CRC has matched
         a_written_not_loaded :
