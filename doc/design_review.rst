@@ -176,3 +176,24 @@ reports every named fault as caught.
        pixel, and otherwise waits behind the held pixels.
      - neighbour.mode_change_between_views, neighbour.row_wide,
        neighbour.last_row_flush, unit.neighbour.mode_changes
+   * - L3
+     - List A after reset loads every table with pile-up correction off and
+       no PILEUP table, and commits. List B enables pile-up correction and
+       loads only AIR. B commits, and every pixel after it reads a PILEUP
+       copy that was never written.
+     - data corruption
+     - Each copy of every table has a loaded bit, read in LOADED. A list
+       whose commit would select a PILEUP copy that is not loaded while
+       pile-up correction is on is refused with MODE_TABLE (code 12).
+     - pileup.refused_list, pileup.loaded_copies, soak.pileup
+   * - L4
+     - Raw counts (40000, 300, 50, 10) with a spill that makes the corrected
+       count of bin 1 negative, or a raw 65,000 below SAT_LEVEL that a spill
+       lifts past 16 bits, which the 17-bit zero-extended operand of the gain
+       product reads wrong. Neither case sets a flag.
+     - data corruption
+     - The pile-up corrected count is clamped to the 16-bit range. A clamp at
+       the top marks the bin SATURATED, and a corrected count of 0 marks it
+       STARVED.
+     - pileup.spill_clamps, unit.rate_corr.pileup_clamps,
+       unit.rate_corr.pileup_signed_fractions

@@ -13,11 +13,16 @@ TARGET_CYCLES_PER_PIXEL = 14
 TARGET_DEGREE = 3
 
 
+def front_end_cycles(config, modes=0):
+    """F, the front end's cycles a pixel: every mode off, or some mode in effect."""
+    return 3 * config.BINS if modes else max(config.BINS + 2, 5)
+
+
 def specified_view_cycles(config, degree, pixels, front_end=None):
     """Upper bound on the cycles of one view from the specification's pipeline figures, with the
-    front end's cycles a pixel F of charge sharing off unless given."""
+    front end's cycles a pixel F of every mode off unless given."""
     if front_end is None:
-        front_end = max(config.BINS + 2, 5)
+        front_end = front_end_cycles(config)
     pixel = max(config.rounds(degree), front_end)
     first_pixel = max(config.rounds(degree), front_end + 2)
     return (pixels - 1) * pixel + first_pixel
