@@ -9,8 +9,7 @@ $(eval $(call top_test,throughput.pileup,default,test_pileup,test_throughput,))
 $(eval $(call top_test,throughput.pileup.bins2,bins2,test_pileup,test_throughput,))
 $(eval $(call top_test,throughput.pileup.bins6,bins6,test_pileup,test_throughput,))
 
-# Soaks with both modes in most lists. The soaks of BINS 2 and BINS 6 are in the full list, as the
-# throughput runs of those builds load and run pile-up correction in CI.
+# Soaks with both modes on, at the default build and at BINS 2 and BINS 6.
 $(eval $(call top_test,soak.pileup,default,test_pileup,test_soak_default,))
-$(eval $(call top_test_full,soak.pileup.bins2,bins2,test_pileup,test_soak_bins2,))
-$(eval $(call top_test_full,soak.pileup.bins6,bins6,test_pileup,test_soak_bins6,))
+$(eval $(call top_test,soak.pileup.bins2,bins2,test_pileup,test_soak_bins2,))
+$(eval $(call top_test,soak.pileup.bins6,bins6,test_pileup,test_soak_bins6,))
