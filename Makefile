@@ -121,6 +121,8 @@ $(eval $(call cocotb_unit,unit.cal_loader,dv/unit/cal_loader,tb_cal_loader,dv/un
 # Swept builds of the units
 $(eval $(call cocotb_unit,unit.coef_store.lanes4,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,+define+PMD_LANES=4))
 $(eval $(call cocotb_unit,unit.coef_store.lanes16,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,+define+PMD_LANES=16))
+$(eval $(call cocotb_unit,unit.rate_corr.bins2,dv/unit/ingress,tb_rate_corr,dv/unit/ingress/files_rate_corr.f,test_rate_corr,+define+PMD_BINS=2))
+$(eval $(call cocotb_unit,unit.rate_corr.bins6,dv/unit/ingress,tb_rate_corr,dv/unit/ingress/files_rate_corr.f,test_rate_corr,+define+PMD_BINS=6))
 $(eval $(call cocotb_unit,unit.cal_loader.bins3,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=3 +define+PMD_PIXELS_MAX=1024))
 $(eval $(call cocotb_unit,unit.cal_loader.bins6,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_BINS=6 +define+PMD_LANES=16 +define+PMD_MAX_DEGREE=4 +define+PMD_PIXELS_MAX=2048))
 $(eval $(call cocotb_unit,unit.cal_loader.small,dv/unit/cal_loader,tb_cal_loader,dv/unit/cal_loader/files.f,test_cal_loader,+define+PMD_PIXELS_MAX=256 +define+PMD_GROUPS=8))

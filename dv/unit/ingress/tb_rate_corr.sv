@@ -29,12 +29,16 @@ module tb_rate_corr
     output logic [        CFG.BINS-1:0] out_starved_o,
     output logic [ CFG.BINS*CORR_W-1:0] out_count_o,
 
-    input logic [     COUNT_W-1:0] starve_min_i,
-    input logic [     COUNT_W-1:0] sat_level_i,
-    input logic [RATE_SHIFT_W-1:0] rate_shift_i,
-    input logic                    rate_copy_i,
+    // epoch e in bits [W*e +: W]
+    input logic [     2*COUNT_W-1:0] starve_min_i,
+    input logic [     2*COUNT_W-1:0] sat_level_i,
+    input logic [2*RATE_SHIFT_W-1:0] rate_shift_i,
+    input logic [      2*MODE_W-1:0] modes_i,
+    input logic                      rate_copy_i,
+    input logic [               1:0] pileup_copy_i,
 
     input logic                             table_write_valid_i,
+    input logic [                      2:0] table_write_table_i,
     input logic                             table_write_copy_i,
     input logic [table_addr_width(CFG)-1:0] table_write_addr_i,
     input logic [table_data_width(CFG)-1:0] table_write_data_i
@@ -48,15 +52,16 @@ module tb_rate_corr
   pmd_params_t  [1:0] params;
   pmd_select_t  [1:0] select;
 
-  // Both epochs carry the same parameters; the epoch bit still travels with the tag.
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       params[e]            = '0;
-      params[e].starve_min = starve_min_i;
-      params[e].sat_level  = sat_level_i;
-      params[e].rate_shift = rate_shift_i;
+      params[e].starve_min = starve_min_i[COUNT_W*e+:COUNT_W];
+      params[e].sat_level  = sat_level_i[COUNT_W*e+:COUNT_W];
+      params[e].rate_shift = rate_shift_i[RATE_SHIFT_W*e+:RATE_SHIFT_W];
+      params[e].modes      = modes_i[MODE_W*e+:MODE_W];
       select[e]            = '0;
       select[e].rate       = rate_copy_i ^ e[0];
+      select[e].pileup     = pileup_copy_i[e];
     end
   end
 
@@ -69,7 +74,7 @@ module tb_rate_corr
     in_pixel.flux        = in_flux_i;
     in_pixel.count       = in_count_i;
     table_write          = '0;
-    table_write.table_id = TABLE_RATE;
+    table_write.table_id = pmd_table_e'(table_write_table_i);
     table_write.copy     = table_write_copy_i;
     table_write.addr     = table_write_addr_i;
     table_write.data     = table_write_data_i;
