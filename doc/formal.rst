@@ -88,21 +88,41 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
      - at most four bursts outstanding; every AR is at most 16 beats, crosses no 4 KB page and
        is held until ARREADY; each image ends with as many beats received as requested; no beat
        arrives outside a run; after an error the drain issues no AR and ends within two cycles
-       of its last owed beat with nothing owed
+       of its last owed beat with nothing owed; a list with MODES.PILEUP set raises LOAD_DONE
+       only when the PILEUP copy that the new epoch would select is loaded (or, in a verify pass,
+       has matched its CRC in the list), and reports MODE_TABLE only when it is not
      - GROUPS 4, PIXELS_MAX 256
      - smtbmc, induction depth 1, unbounded
-     - 15
+     - 10
    * - ``view_seq`` (prove, loader)
      - pmd_view_seq, alone and with the real loader
-     - no RATE, AIR, BAD or MAP copy is written while an epoch that selects it is active or has
-       a pixel in flight; a group of the active map is written only in the quiesced mode with no
-       view active and no pixel in flight; the active epoch changes only between views; the
-       first commit after reset has loaded every table; a held START is captured one cycle
-       after the last of the old epoch's pixels has left, once the loader is idle and no commit
-       is pending
+     - no RATE, AIR, BAD, MAP or PILEUP copy is written while an epoch that selects it is
+       active or has a pixel in flight; a group of the active map is written only in the
+       quiesced mode with no view active and no pixel in flight; the active epoch changes only
+       between views; the first commit after reset has loaded every table; a held START is
+       captured one cycle after the last of the old epoch's pixels has left, once the loader is
+       idle and no commit is pending
      - GROUPS 4, PIXELS_MAX 256
      - smtbmc, induction depth 1, unbounded
-     - 25
+     - 3 and 18
+   * - ``view_seq`` (prove, loader), refused list
+     - pmd_view_seq, alone and with the real loader
+     - from a START to the cycle after its list ends in an error (MODE_TABLE or any other), the
+       active epoch, the selects and group masks of both epochs, the active epoch's parameters
+       and CALIBRATED stay as they were at the START, and no commit is pending. Only LOST
+       clears CALIBRATED. The other epoch's parameters hold the staged values captured at the
+       START, and a commit becomes pending only in the cycle after LOAD_DONE.
+     - GROUPS 4, PIXELS_MAX 256
+     - smtbmc, induction depth 1, unbounded
+     - in the runs of the row above
+   * - ``view_seq`` (loader), PILEUP copy of an epoch
+     - pmd_view_seq with the real loader
+     - a pending commit whose parameters enable pile-up installs a PILEUP copy whose loaded bit
+       is set, and every epoch with pile-up that is active or has a pixel in flight selects a
+       loaded PILEUP copy
+     - GROUPS 4, PIXELS_MAX 256, BINS 4
+     - smtbmc, induction depth 1, unbounded
+     - in the ``loader`` run of ``view_seq``
    * - ``rate_corr_progress``
      - pmd_rate_corr
      - with the output stalled at most R cycles in a row, a held input waits at most R + 1
@@ -155,7 +175,9 @@ Run times are wall-clock seconds of one ``make formal`` run on one core.
    * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
      - as above
      - every checked case is reachable (views with pads and cuts, four bursts outstanding, a
-       drain with three bursts, an epoch change during a view, a live-group write)
+       drain with three bursts, an epoch change during a view, a live-group write, a PILEUP write
+       to each copy while the active epoch has pixels in flight, a list refused while a view
+       runs, a PILEUP write and a MODE_TABLE refusal by the loader)
      - as above
      - smtbmc cover, depth 20 to 30
      - 20
@@ -178,6 +200,9 @@ the specification places on the environment or that the register file enforces.
   it proves control and accounting, not the CRC arithmetic.
 * The ``view_seq`` prove task replaces the loader by its contract. Every rule of that contract
   is proved in the ``loader`` task, and the ``view_seq`` loader task runs the real loader.
+* The staged parameters are free in every cycle. In the ``view_seq`` loader task the loader
+  takes the staged DEGREE and MODES.PILEUP that the sequencer captures, as ``pmd_top`` wires
+  them.
 * The ``out_pack`` proof replaces the lanes by an environment that returns each issued result
   once, in any order. The ``credits`` and ``progress`` proofs run the real lanes, with
   coefficients, map entries and pixel data free.
@@ -245,4 +270,17 @@ Limits
   runs.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
+* The refused list is proved for every error code. With the sequencer in the loop, the first
+  list must load RATE, AIR, BAD and MAP before any check after INCOMPLETE can fail, which is
+  far beyond the cover depth, so MODE_TABLE is reached only in the loader's own cover task,
+  where CALIBRATED is free.
+* The harness states the refused list over the whole list. The module checks it cycle by cycle
+  (``a_list_keeps_records`` and ``a_start_captures`` of ``pmd_view_seq``), and the two together
+  give the same rule.
+* A START writes the staged parameters into the record of the epoch that is not active, also
+  for a list that is refused later. No view samples that epoch before a commit, and the next
+  list's START writes the record again, so the values of a refused list are never read.
+* Table ownership is proved at the selects of the sequencer. That the rate corrector reads
+  PILEUP with the select of the pixel's own epoch is checked in simulation only (the pile-up
+  runs of ``dv/top/tests_pileup.mk``).
 * Liveness is proved only as the two bounds above. The ingress rules are safety properties.

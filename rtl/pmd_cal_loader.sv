@@ -870,6 +870,10 @@ module pmd_cal_loader
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_q |-> !pileup_q || pileup_ready);
 
+  a_mode_table_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      error_q && error_code_q == LOAD_ERR_MODE_TABLE |-> pileup_q && !pileup_ready);
+
   a_mode_table_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == S_REPORT && fault_q == LOAD_ERR_MODE_TABLE |-> index_q == list_count_q);

@@ -723,6 +723,12 @@ module pmd_top
         live && params[e].modes[MODE_PILEUP] |-> loaded[select[e].pileup].pileup);
   end
 
+  // a pending commit that enables pile-up installs a loaded PILEUP copy
+  pending_pileup_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      commit_pending && params[!active_epoch].modes[MODE_PILEUP] |->
+      loaded[select[active_epoch].pileup ^ load_tables.pileup].pileup);
+
   live_group_write :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       table_write_valid && table_write.table_id == TABLE_COEF &&

@@ -253,6 +253,35 @@ module pmd_view_seq
       load_error_i |=> !pending_q && $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
       $stable(params_q) && $stable(out_shift_q) && $stable(gains_q));
 
+  // A running list changes neither epoch record, and a START changes only the new epoch's
+  // parameters, to the staged values.
+  a_list_keeps_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_busy_i && !load_done_i |=> $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
+      $stable(params_q) && $stable(out_shift_q) && $stable(gains_q) && !pending_q &&
+      calibrated_q == $past(calibrated_q && !load_lost_i));
+
+  pmd_params_t                                 active_params;
+  logic        [MATERIALS-1:0][OUT_SHIFT_W-1:0] active_out_shift;
+  gain_set_t                                   active_gains;
+
+  assign active_params    = params_q[epoch_q];
+  assign active_out_shift = out_shift_q[epoch_q];
+  assign active_gains     = gains_q[epoch_q];
+
+  a_start_captures :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_start_o |=> $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
+      $stable(calibrated_q) && !pending_q && $stable(active_params) &&
+      $stable(active_out_shift) && $stable(active_gains) &&
+      params_q[shadow] == $past(staged_params_i) &&
+      out_shift_q[shadow] == $past(staged_out_shift_i) &&
+      gains_q[shadow] == $past(staged_gains_i));
+
+  a_pending_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q && !$past(pending_q) |-> $past(load_done_i));
+
   logic active_pileup;
   logic next_pileup;
 

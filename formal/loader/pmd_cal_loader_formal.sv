@@ -24,7 +24,18 @@ module pmd_cal_loader_formal
     input logic                         arready_i,
     input logic                         rvalid_wanted_i,
     input logic        [AXI_DATA_W-1:0] rdata_i,
-    input logic        [           1:0] rresp_i
+    input logic        [           1:0] rresp_i,
+
+    // free choices of the register file and the pipeline, with the sequencer
+    input logic                                             load_request_i,
+    input pmd_params_t                                      staged_params_i,
+    input logic        [CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
+    input logic                                             staged_gains_i,
+    input logic                                             header_wanted_i,
+    input logic                                             pixel_in_wanted_i,
+    input logic                                             pixel_last_i,
+    input logic                                             pixel_out_wanted_i,
+    input logic                                             pixel_out_epoch_i
 );
 
   localparam int unsigned OUTSTANDING = 4;
@@ -78,6 +89,7 @@ module pmd_cal_loader_formal
   logic                             map_mask_valid;
   logic            [CFG.GROUPS-1:0] map_mask;
   /* verilator lint_on UNUSEDSIGNAL */
+  pmd_select_t     [           1:0] loaded;
 
   pmd_cal_loader #(
       .CFG          (CFG),
@@ -123,7 +135,8 @@ module pmd_cal_loader_formal
       .lost_o             (lost),
       .tables_o           (tables),
       .map_mask_valid_o   (map_mask_valid),
-      .map_mask_o         (map_mask)
+      .map_mask_o         (map_mask),
+      .loaded_o           (loaded)
   );
 
   // AXI SLAVE
@@ -193,6 +206,9 @@ module pmd_cal_loader_formal
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .load_request_i    (load_request_i),
+        .staged_params_i   (staged_params_i),
+        .staged_out_shift_i(staged_out_shift_i),
+        .staged_gains_i    (staged_gains_i),
         .busy_i            (busy),
         .done_i            (done),
         .error_i           (error),
@@ -286,6 +302,14 @@ module pmd_cal_loader_formal
   end
 
   // PROPERTIES
+  logic        pileup_copy;  // the PILEUP copy that the new epoch selects
+  logic        pileup_ready;
+  logic        verify_pass;
+
+  assign verify_pass  = u_loader.quiesce_q && !u_loader.write_pass_q;
+  assign pileup_copy  = select.pileup ^ tables.pileup;
+  assign pileup_ready = loaded[pileup_copy].pileup || (tables.pileup && verify_pass);
+
   logic        quiet;
   logic        idle;
   logic        in_run;
@@ -349,6 +373,15 @@ module pmd_cal_loader_formal
         assert (state == S_REPORT && quiet);
       end
       assert (drain_wait_q <= 2'd2);
+
+      // a list with pile-up on ends well exactly when the PILEUP copy of the new epoch is
+      // loaded, or in the verify pass has matched its CRC
+      if (done) begin
+        assert (!u_loader.pileup_q || pileup_ready);
+      end
+      if (error && error_code == LOAD_ERR_MODE_TABLE) begin
+        assert (u_loader.pileup_q && !pileup_ready);
+      end
     end
   end
 
@@ -404,6 +437,14 @@ module pmd_cal_loader_formal
       end
       if (drain_wait_q == 2'd2) begin
         assert (state != S_DRAIN);
+      end
+      if (state == S_DRAIN) begin
+        assert (u_loader.fault_q == LOAD_ERR_AXI || u_loader.fault_q == LOAD_ERR_MAP_ENTRY);
+      end
+
+      // MODE_TABLE
+      if (state == S_REPORT && u_loader.fault_q == LOAD_ERR_MODE_TABLE) begin
+        assert (u_loader.pileup_q && !pileup_ready);
       end
 
       // descriptor run
@@ -480,6 +521,58 @@ module pmd_cal_loader_formal
     always_comb begin
       if (rst_ni && started_q) begin
         assert (g_sequencer.u_sequencer.granted_q == granted_q);
+      end
+    end
+  end
+
+  // PILE-UP TABLE OF AN EPOCH
+  // With the sequencer, the loader captures the staged DEGREE and MODES.PILEUP that the
+  // sequencer captures for the new epoch.
+  if (SEQUENCER) begin : g_pileup
+    logic              epoch;
+    logic              pending;
+    logic [1:0]        live;
+    pmd_select_t [1:0] records_select;
+    pmd_params_t [1:0] records_params;
+    logic              next_copy;  // PILEUP copy of the pending commit
+
+    assign epoch          = g_sequencer.u_sequencer.active_epoch;
+    assign pending        = g_sequencer.u_sequencer.pending;
+    assign live           = g_sequencer.u_sequencer.live;
+    assign records_select = g_sequencer.u_sequencer.select;
+    assign records_params = g_sequencer.u_sequencer.params;
+    assign next_copy      = records_select[epoch].pileup ^ tables.pileup;
+
+    always_comb begin
+      assume (staged_params_i.degree == degree_i);
+      assume (staged_params_i.modes[MODE_PILEUP] == pileup_i);
+    end
+
+    always_comb begin
+      if (rst_ni && started_q) begin
+        // a commit that enables pile-up installs a loaded PILEUP copy
+        if (pending && records_params[!epoch].modes[MODE_PILEUP]) begin
+          assert (loaded[next_copy].pileup);
+        end
+
+        // an epoch with pile-up that is active or has pixels in flight reads a loaded copy
+        for (int unsigned e = 0; e < 2; e++) begin
+          if (live[e] && records_params[e].modes[MODE_PILEUP]) begin
+            assert (loaded[records_select[e].pileup].pileup);
+          end
+        end
+      end
+    end
+
+    // HELPER INVARIANTS
+    always_comb begin
+      if (rst_ni && started_q) begin
+        if (busy || pending) begin
+          assert (u_loader.pileup_q == records_params[!epoch].modes[MODE_PILEUP]);
+        end
+        if (done) begin
+          assert (!verify_pass);
+        end
       end
     end
   end
@@ -613,6 +706,8 @@ module pmd_cal_loader_formal
       cover (state == S_DRAIN && bursts == 3'd3);
       cover (state == S_HOLD);
       cover (done);
+      cover (write_valid && write.table_id == TABLE_PILEUP);
+      cover (error && error_code == LOAD_ERR_MODE_TABLE);
     end
   end
 

@@ -9,7 +9,10 @@ module pmd_view_seq_formal
     input logic rst_ni,
 
     // free choices of the register file
-    input logic load_request_i,
+    input logic                                             load_request_i,
+    input pmd_params_t                                      staged_params_i,
+    input logic        [CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
+    input logic                                             staged_gains_i,
 
     // free loader outputs, held to the loader's contract below
     input logic                               busy_i,
@@ -40,6 +43,7 @@ module pmd_view_seq_formal
 );
 
   localparam int unsigned GROUPS = CFG.GROUPS;
+  localparam int unsigned MATERIALS = CFG.MATERIALS;
   localparam int unsigned FLIGHT_W = pixel_width(CFG) + 1;
 
   // DESIGN UNDER PROOF
@@ -60,13 +64,13 @@ module pmd_view_seq_formal
   logic                                                  calibrated;
   logic                                                  pending;
   logic                                                  start_held;
+  pmd_params_t [1:0]                                     params;
+  logic        [1:0][    MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
+  logic        [1:0]                                     gains;
   // outputs outside this proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                  new_calibration;
   logic                                                  hold_header;
-  pmd_params_t [1:0]                                     params;
-  logic        [1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift;
-  logic        [1:0]                                     gains;
   logic                                                  in_flight;
   logic                                                  ev_commit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,9 +81,9 @@ module pmd_view_seq_formal
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .load_request_i          (load_request_i),
-      .staged_params_i         ('0),
-      .staged_out_shift_i      ('0),
-      .staged_gains_i          ('0),
+      .staged_params_i         (staged_params_i),
+      .staged_out_shift_i      (staged_out_shift_i),
+      .staged_gains_i          (staged_gains_i),
       .load_start_o            (start),
       .load_busy_i             (busy_i),
       .load_done_i             (done_i),
@@ -211,6 +215,94 @@ module pmd_view_seq_formal
   assign contract_mask         = active_mask;
   assign contract_calibrated   = calibrated;
 
+  // RECORD HISTORY
+  pmd_select_t [1:0]                                 select_q;
+  logic        [1:0][   GROUPS-1:0]                  mask_q;
+  pmd_params_t [1:0]                                 params_q;
+  logic        [1:0][MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_q;
+  logic        [1:0]                                 gains_q;
+  pmd_params_t                                       staged_params_q;
+  logic        [MATERIALS-1:0][OUT_SHIFT_W-1:0]      staged_out_shift_q;
+  logic                                              staged_gains_q;
+  logic                                              pending_q;
+  logic                                              lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q           <= '0;
+      mask_q             <= '0;
+      params_q           <= '0;
+      out_shift_q        <= '0;
+      gains_q            <= '0;
+      staged_params_q    <= '0;
+      staged_out_shift_q <= '0;
+      staged_gains_q     <= 1'b0;
+      pending_q          <= 1'b0;
+      lost_q             <= 1'b0;
+    end else begin
+      select_q           <= select;
+      mask_q             <= group_mask;
+      params_q           <= params;
+      out_shift_q        <= out_shift;
+      gains_q            <= gains;
+      staged_params_q    <= staged_params_i;
+      staged_out_shift_q <= staged_out_shift_i;
+      staged_gains_q     <= staged_gains_i;
+      pending_q          <= pending;
+      lost_q             <= lost_i;
+    end
+  end
+
+  // LIST RECORD
+  // The epoch, both records and CALIBRATED as they were when the running list started, and
+  // the staged values that it captured.
+  logic                                         running_q;  // started, no result yet
+  logic                                         refused_q;  // its error was in the last cycle
+  logic                                         epoch_start_q;
+  pmd_select_t [1:0]                            select_start_q;
+  logic        [1:0][   GROUPS-1:0]             mask_start_q;
+  pmd_params_t                                  params_start_q;  // of the active epoch
+  logic        [MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_start_q;
+  logic                                         gains_start_q;
+  pmd_params_t                                  params_staged_q;
+  logic        [MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_staged_q;
+  logic                                         gains_staged_q;
+  logic                                         calibrated_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q          <= 1'b0;
+      refused_q          <= 1'b0;
+      epoch_start_q      <= 1'b0;
+      select_start_q     <= '0;
+      mask_start_q       <= '0;
+      params_start_q     <= '0;
+      out_shift_start_q  <= '0;
+      gains_start_q      <= 1'b0;
+      params_staged_q    <= '0;
+      out_shift_staged_q <= '0;
+      gains_staged_q     <= 1'b0;
+      calibrated_start_q <= 1'b0;
+    end else begin
+      refused_q <= running_q && error_i;
+      if (start) begin
+        running_q          <= 1'b1;
+        epoch_start_q      <= active_epoch;
+        select_start_q     <= select;
+        mask_start_q       <= group_mask;
+        params_start_q     <= params[active_epoch];
+        out_shift_start_q  <= out_shift[active_epoch];
+        gains_start_q      <= gains[active_epoch];
+        params_staged_q    <= staged_params_i;
+        out_shift_staged_q <= staged_out_shift_i;
+        gains_staged_q     <= staged_gains_i;
+        calibrated_start_q <= calibrated;
+      end else if (done_i || error_i) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
@@ -279,6 +371,46 @@ module pmd_view_seq_formal
       if (last_out_q && start_held && !busy_i && !pending) begin
         assert (start);
       end
+
+      // A list changes nothing while it runs or when it fails. A START gives the new epoch's
+      // record the staged values and changes nothing else.
+      if (busy_q && !done_q) begin
+        assert (active_epoch == epoch_q && select == select_q && group_mask == mask_q);
+        assert (params == params_q && out_shift == out_shift_q && gains == gains_q);
+        assert (calibrated == (calibrated_q && !lost_q));
+        assert (!pending);
+      end
+      if (start_q) begin
+        assert (active_epoch == epoch_q && select == select_q && group_mask == mask_q);
+        assert (params[active_epoch] == params_q[active_epoch]);
+        assert (out_shift[active_epoch] == out_shift_q[active_epoch]);
+        assert (gains[active_epoch] == gains_q[active_epoch]);
+        assert (params[!active_epoch] == staged_params_q);
+        assert (out_shift[!active_epoch] == staged_out_shift_q);
+        assert (gains[!active_epoch] == staged_gains_q);
+        assert (calibrated == calibrated_q && !pending);
+      end
+      if (pending && !pending_q) begin
+        assert (done_q);
+      end
+
+      // a refused list, MODE_TABLE among its errors, leaves everything as at its start
+      if (running_q || refused_q) begin
+        assert (active_epoch == epoch_start_q && !pending);
+        assert (select == select_start_q && group_mask == mask_start_q);
+        assert (params[active_epoch] == params_start_q);
+        assert (out_shift[active_epoch] == out_shift_start_q);
+        assert (gains[active_epoch] == gains_start_q);
+        assert (params[!active_epoch] == params_staged_q);
+        assert (out_shift[!active_epoch] == out_shift_staged_q);
+        assert (gains[!active_epoch] == gains_staged_q);
+      end
+      if (running_q) begin
+        assert (calibrated == calibrated_start_q);
+      end
+      if (refused_q) begin
+        assert (calibrated == (calibrated_start_q && !lost_q));
+      end
     end
   end
 
@@ -301,6 +433,9 @@ module pmd_view_seq_formal
       if (calibrated || view_q) begin
         assert (committed_q || active_epoch != epoch_q);
       end
+      if (busy_i) begin
+        assert (running_q);
+      end
     end
   end
 
@@ -311,6 +446,11 @@ module pmd_view_seq_formal
       cover (hold_granted && flight_q == '0);
       cover (start && committed_q);
       cover (write_valid_i && write_table_i == TABLE_COEF && (write_group & active_mask) != '0);
+      for (int unsigned c = 0; c < 2; c++) begin
+        cover (write_valid_i && write_table_i == TABLE_PILEUP && write_copy_i == c[0] &&
+            flight_q[active_epoch] != '0 && committed_q);
+      end
+      cover (refused_q && calibrated && view_q);
     end
   end
 
