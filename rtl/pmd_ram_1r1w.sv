@@ -57,7 +57,7 @@ module pmd_ram_1r1w #(
                                                   int unsigned width);
     int unsigned lines;
     int unsigned columns;
-    lines   = tiles(tiles(depth, pack(kind, width)), macro_depth(kind));
+    lines   = tiles(depth, int'(times(pack(kind, width), macro_depth(kind))));
     columns = tiles(width, macro_width(kind));
     return times(int'(times(lines, columns)), macro_footprint(kind));
   endfunction
@@ -76,22 +76,26 @@ module pmd_ram_1r1w #(
     return best;
   endfunction
 
+  // FLOPS OR MACROS
+  // A flop array takes about 0.58 um2 of core a bit, as in the single-port wrapper.
 `ifdef PMD_MACROS
-  localparam longint unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = times(DEPTH, WIDTH) > MACRO_MIN_BITS;
+  localparam int unsigned FLOP_BIT_COST = 58;
+  localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
+  localparam bit USE_MACRO =
+      layout_cost(KIND, DEPTH, WIDTH) < times(int'(times(DEPTH, WIDTH)), FLOP_BIT_COST);
 `else
+  localparam int unsigned KIND = 0;
   localparam bit USE_MACRO = 1'b0;
 `endif
 
   if (USE_MACRO) begin : g_macro
     // TILING
-    localparam int unsigned KIND = best_kind(DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
     localparam int unsigned MACRO_WIDTH = macro_width(KIND);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned PACK = pack(KIND, WIDTH);
     localparam int unsigned LANE_W = $clog2(PACK);
-    localparam int unsigned ROWS = tiles(tiles(DEPTH, PACK), MACRO_DEPTH);
+    localparam int unsigned ROWS = tiles(DEPTH, int'(times(PACK, MACRO_DEPTH)));
     localparam int unsigned COLUMNS = tiles(WIDTH, MACRO_WIDTH);
     localparam int unsigned ROW_W = pmd_pkg::clog2_min1(ROWS);
     localparam int unsigned LANE_SEL_W = pmd_pkg::clog2_min1(PACK);

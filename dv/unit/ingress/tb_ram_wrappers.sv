@@ -7,16 +7,32 @@ module ram_wrapper_check #(
     input  logic clk,
     output int   errors,
     output int   reads,
+    output int   single_kind,
+    output int   dual_kind,
     output logic done
 );
 
+  import ram_reference_pkg::*;
+
   localparam int unsigned ADDR_W = pmd_pkg::clog2_min1(DEPTH);
   localparam int unsigned ACCESSES = 4000;
-`ifdef PMD_MACRO_READ_X
-  // macros from 4,097 bits, whose models drive x outside the cycle after a read
-  localparam bit READ_X = DEPTH * WIDTH > 4096;
+`ifdef PMD_MACROS
+  localparam bit SINGLE_MACRO = uses_macro(DEPTH, WIDTH, 1'b0);
+  localparam bit DUAL_MACRO = uses_macro(DEPTH, WIDTH, 1'b1);
 `else
-  localparam bit READ_X = 1'b0;
+  localparam bit SINGLE_MACRO = 1'b0;
+  localparam bit DUAL_MACRO = 1'b0;
+`endif
+  // words of one register-file line, which must not be read and written in one cycle
+  localparam int unsigned LINE_SHIFT =
+      DUAL_MACRO ? $clog2(words_per_row(cheapest(DEPTH, WIDTH, 1'b1), WIDTH)) : 0;
+`ifdef PMD_MACRO_READ_X
+  // macro models drive x outside the cycle after a read
+  localparam bit SINGLE_READ_X = SINGLE_MACRO;
+  localparam bit DUAL_READ_X = DUAL_MACRO;
+`else
+  localparam bit SINGLE_READ_X = 1'b0;
+  localparam bit DUAL_READ_X = 1'b0;
 `endif
 
   logic              en;
@@ -63,9 +79,34 @@ module ram_wrapper_check #(
       .wdata_i(wdata2)
   );
 
+  // KIND BUILT
+  // The macro that each wrapper built, as an index of the reference table, or -1 for flops.
+  function automatic int reference_kind(bit use_macro, int unsigned depth, int unsigned width,
+                                        bit two_port);
+    if (!use_macro) begin
+      return -1;
+    end
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (MACROS[kind].depth == depth && MACROS[kind].width == width &&
+          MACROS[kind].two_port == two_port) begin
+        return kind;
+      end
+    end
+    return -2;
+  endfunction
+
   function automatic logic [WIDTH-1:0] random_word();
     return WIDTH'({$urandom, $urandom, $urandom, $urandom});
   endfunction
+
+  initial begin
+    #0;
+    single_kind = reference_kind(u_single.USE_MACRO, u_single.macro_depth(u_single.KIND),
+                                 u_single.macro_width(u_single.KIND),
+                                 u_single.KIND >= u_single.TWO_PORT_FIRST);
+    dual_kind = reference_kind(u_dual.USE_MACRO, u_dual.macro_depth(u_dual.KIND),
+                               u_dual.macro_width(u_dual.KIND), 1'b1);
+  end
 
   initial begin
     errors = 0;
@@ -112,14 +153,14 @@ module ram_wrapper_check #(
       end
 
       // the x of an idle macro must reach the wrapper output
-      if (READ_X && !single_read) begin
+      if (SINGLE_READ_X && !single_read) begin
         idle_checks++;
         if (rdata !== 'x) begin
           errors++;
           $display("pmd_ram_1p %0dx%0d: %h without a read", DEPTH, WIDTH, rdata);
         end
       end
-      if (READ_X && !dual_read) begin
+      if (DUAL_READ_X && !dual_read) begin
         idle_checks++;
         if (rdata2 !== 'x) begin
           errors++;
@@ -143,8 +184,7 @@ module ram_wrapper_check #(
       we2 = ($urandom % 2) == 0;
       waddr = ADDR_W'($urandom % DEPTH);
       wdata2 = random_word();
-      // a read and a write of one cycle must fall in different macro lines of up to four words
-      if (re && we2 && (raddr >> 2) == (waddr >> 2)) begin
+      if (re && we2 && (raddr >> LINE_SHIFT) == (waddr >> LINE_SHIFT)) begin
         we2 = 1'b0;
       end
       dual_read = re;
@@ -160,7 +200,7 @@ module ram_wrapper_check #(
     en  = 1'b0;
     re  = 1'b0;
     we2 = 1'b0;
-    if (READ_X && idle_checks == 0) begin
+    if ((SINGLE_READ_X || DUAL_READ_X) && idle_checks == 0) begin
       errors++;
       $display("%0dx%0d: no cycle without a read was checked", DEPTH, WIDTH);
     end
@@ -171,75 +211,42 @@ endmodule
 
 module tb_ram_wrappers;
 
-  localparam int unsigned CASES = 9;
+  import ram_reference_pkg::*;
+
   localparam int unsigned MIN_READS = 4000;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
-  logic             clk = 1'b0;
-  int               errors     [CASES];
-  int               reads      [CASES];
-  logic [CASES-1:0] done;
+  logic              clk = 1'b0;
+  int                errors     [SHAPES];
+  int                reads      [SHAPES];
+  int                single_kind[SHAPES];
+  int                dual_kind  [SHAPES];
+  logic [SHAPES-1:0] done;
 
   always #1 clk = ~clk;
 
-  // sizes of the block's memories at several builds, plus odd shapes
-  ram_wrapper_check #(4096, 64, 1) u_air (
-      clk,
-      errors[0],
-      reads[0],
-      done[0]
-  );
-  ram_wrapper_check #(4096, 96, 2) u_air_bins6 (
-      clk,
-      errors[1],
-      reads[1],
-      done[1]
-  );
-  ram_wrapper_check #(4096, 32, 3) u_air_bins2 (
-      clk,
-      errors[2],
-      reads[2],
-      done[2]
-  );
-  ram_wrapper_check #(512, 48, 4) u_map (
-      clk,
-      errors[3],
-      reads[3],
-      done[3]
-  );
-  ram_wrapper_check #(256, 64, 5) u_bad_large (
-      clk,
-      errors[4],
-      reads[4],
-      done[4]
-  );
-  ram_wrapper_check #(896, 24, 6) u_coef (
-      clk,
-      errors[5],
-      reads[5],
-      done[5]
-  );
-  ram_wrapper_check #(300, 50, 7) u_odd (
-      clk,
-      errors[6],
-      reads[6],
-      done[6]
-  );
-  ram_wrapper_check #(64, 64, 8) u_small (
-      clk,
-      errors[7],
-      reads[7],
-      done[7]
-  );
-  ram_wrapper_check #(16384, 16, 9) u_deep (
-      clk,
-      errors[8],
-      reads[8],
-      done[8]
-  );
+  for (genvar i = 0; i < SHAPES; i++) begin : g_shape
+    ram_wrapper_check #(
+        .DEPTH(SHAPE[i].depth),
+        .WIDTH(SHAPE[i].width),
+        .SEED (i + 1)
+    ) u_check (
+        .clk        (clk),
+        .errors     (errors[i]),
+        .reads      (reads[i]),
+        .single_kind(single_kind[i]),
+        .dual_kind  (dual_kind[i]),
+        .done       (done[i])
+    );
+  end
+
+  function automatic string kind_name(int kind);
+    return (kind == -1) ? "flops" : (kind < 0) ? "a macro not in the reference" : MACROS[kind].name;
+  endfunction
 
   initial begin
     int unsigned cycles;
+    bit          built[KINDS];
     cycles = 0;
     while (done !== '1 && cycles < WATCHDOG_CYCLES) begin
       @(posedge clk);
@@ -248,11 +255,31 @@ module tb_ram_wrappers;
     if (done !== '1) begin
       $error("watchdog: checks did not finish");
     end
-    for (int unsigned i = 0; i < CASES; i++) begin
+    for (int unsigned i = 0; i < SHAPES; i++) begin
+      $display("%0dx%0d: one port %s, two ports %s, %0d reads", SHAPE[i].depth, SHAPE[i].width,
+               kind_name(single_kind[i]), kind_name(dual_kind[i]), reads[i]);
       if (errors[i] != 0 || reads[i] < MIN_READS) begin
         $error("case %0d: %0d errors in %0d reads", i, errors[i], reads[i]);
       end
+      if (single_kind[i] < -1 || dual_kind[i] < -1) begin
+        $error("case %0d: a macro that the reference does not know", i);
+      end
+      if (single_kind[i] >= 0) begin
+        built[single_kind[i]] = 1'b1;
+      end
+      if (dual_kind[i] >= 0) begin
+        built[dual_kind[i]] = 1'b1;
+      end
     end
+
+    // with macros, every kind of the catalogue must have been built and checked
+`ifdef PMD_MACROS
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (!built[kind]) begin
+        $error("%s was not built", MACROS[kind].name);
+      end
+    end
+`endif
     $display("RAM wrapper checks finished: %p errors", errors);
     $finish;
   end

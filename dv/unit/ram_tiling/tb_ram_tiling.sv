@@ -1,102 +1,147 @@
-// Checks that the single-port wrapper tiles each memory with the macro of least footprint.
+// Checks that both RAM wrappers build each memory from the macros of least footprint, or flops.
 module ram_tiling_check #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32
 ) (
-    output int chosen,
-    output int expected
+    output int errors
 );
 
-  // CATALOGUE
-  // Depth, width and footprint with the placement halo, in units of 0.01 um2.
-  localparam int unsigned KINDS = 4;
-  localparam int unsigned MACRO_DEPTH[KINDS] = '{256, 256, 256, 2048};
-  localparam int unsigned MACRO_WIDTH[KINDS] = '{32, 64, 128, 39};
-  localparam longint unsigned FOOTPRINT[KINDS] = '{56856, 95312, 182336, 415070};
+  import ram_reference_pkg::*;
 
-  function automatic int cheapest();
-    longint unsigned cost[KINDS];
-    int best;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      cost[kind] = longint'((DEPTH + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind]) *
-          longint'((WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind]) * FOOTPRINT[kind];
-    end
-    best = 0;
-    for (int kind = 1; kind < KINDS; kind++) begin
-      if (cost[kind] < cost[best]) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
+  localparam int SINGLE_KIND = cheapest(DEPTH, WIDTH, 1'b0);
+  localparam int DUAL_KIND = cheapest(DEPTH, WIDTH, 1'b1);
+  localparam bit SINGLE_MACRO = uses_macro(DEPTH, WIDTH, 1'b0);
+  localparam bit DUAL_MACRO = uses_macro(DEPTH, WIDTH, 1'b1);
 
   logic             clk = 1'b0;
-  logic [WIDTH-1:0] rdata;
+  logic [WIDTH-1:0] single_rdata;
+  logic [WIDTH-1:0] dual_rdata;
 
   pmd_ram_1p #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
-  ) u_ram (
+  ) u_single (
       .clk_i  (clk),
       .en_i   (1'b0),
       .we_i   (1'b0),
       .addr_i ('0),
       .wdata_i('0),
-      .rdata_o(rdata)
+      .rdata_o(single_rdata)
   );
 
-  assign chosen   = u_ram.g_macro.KIND;
-  assign expected = cheapest();
+  pmd_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dual (
+      .clk_i  (clk),
+      .re_i   (1'b0),
+      .raddr_i('0),
+      .rdata_o(dual_rdata),
+      .we_i   (1'b0),
+      .waddr_i('0),
+      .wdata_i('0)
+  );
+
+  function automatic string choice(bit use_macro, int kind);
+    if (!use_macro) begin
+      return "flops";
+    end
+    return $sformatf("%s x%0d", MACROS[kind].name, macro_count(kind, DEPTH, WIDTH));
+  endfunction
+
+  // Compares a wrapper's choice with the reference by the macro's shape and port count.
+  function automatic int compare(string wrapper, bit use_macro, int unsigned depth,
+                                 int unsigned width, bit two_port, bit want_macro, int want);
+    if (use_macro != want_macro) begin
+      $display("%s %0dx%0d: macros %0d, want %0d", wrapper, DEPTH, WIDTH, use_macro, want_macro);
+      return 1;
+    end
+    if (want_macro && (depth != MACROS[want].depth || width != MACROS[want].width ||
+                       two_port != MACROS[want].two_port)) begin
+      $display("%s %0dx%0d: macro %0dx%0d (two-port %0d), want %s", wrapper, DEPTH, WIDTH,
+               depth, width, two_port, MACROS[want].name);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // The one-port wrapper hands a register file to the two-port wrapper, which must pick the same.
+  int inner_errors;
+  if (SINGLE_MACRO && MACROS[SINGLE_KIND].two_port) begin : g_inner
+    assign inner_errors = compare(
+        "pmd_ram_1p inner",
+        u_single.g_two_port.u_ram.USE_MACRO,
+        u_single.g_two_port.u_ram.macro_depth(u_single.g_two_port.u_ram.KIND),
+        u_single.g_two_port.u_ram.macro_width(u_single.g_two_port.u_ram.KIND),
+        1'b1,
+        SINGLE_MACRO,
+        SINGLE_KIND
+    );
+  end else begin : g_no_inner
+    assign inner_errors = 0;
+  end
+
+  initial begin
+    errors = 0;
+    #1;
+    errors += compare("pmd_ram_1p", u_single.USE_MACRO, u_single.macro_depth(u_single.KIND),
+                      u_single.macro_width(u_single.KIND),
+                      u_single.KIND >= u_single.TWO_PORT_FIRST, SINGLE_MACRO, SINGLE_KIND);
+    errors += compare("pmd_ram_1r1w", u_dual.USE_MACRO, u_dual.macro_depth(u_dual.KIND),
+                      u_dual.macro_width(u_dual.KIND), 1'b1, DUAL_MACRO, DUAL_KIND);
+    errors += inner_errors;
+    $display("%0dx%0d: one port %s, two ports %s", DEPTH, WIDTH, choice(SINGLE_MACRO, SINGLE_KIND),
+             choice(DUAL_MACRO, DUAL_KIND));
+  end
 
 endmodule
 
 module tb_ram_tiling;
 
-  localparam int unsigned CASES = 6;
+  import ram_reference_pkg::*;
 
-  int chosen  [CASES];
-  int expected[CASES];
-  int errors;
+  int errors[SHAPES];
+  int total;
 
-  // block memories at several builds, and shapes where each macro wins
-  ram_tiling_check #(4096, 64) u_air (
-      .chosen  (chosen[0]),
-      .expected(expected[0])
-  );
-  ram_tiling_check #(4096, 96) u_air_bins6 (
-      .chosen  (chosen[1]),
-      .expected(expected[1])
-  );
-  ram_tiling_check #(4096, 32) u_air_bins2 (
-      .chosen  (chosen[2]),
-      .expected(expected[2])
-  );
-  ram_tiling_check #(256, 100) u_wide (
-      .chosen  (chosen[3]),
-      .expected(expected[3])
-  );
-  ram_tiling_check #(8192, 39) u_deep (
-      .chosen  (chosen[4]),
-      .expected(expected[4])
-  );
-  ram_tiling_check #(512, 48) u_map (
-      .chosen  (chosen[5]),
-      .expected(expected[5])
-  );
+  for (genvar i = 0; i < SHAPES; i++) begin : g_shape
+    ram_tiling_check #(
+        .DEPTH(SHAPE[i].depth),
+        .WIDTH(SHAPE[i].width)
+    ) u_check (
+        .errors(errors[i])
+    );
+  end
 
   initial begin
-    errors = 0;
-    #1;
-    for (int index = 0; index < CASES; index++) begin
-      $display("case %0d: macro kind %0d, cheapest %0d", index, chosen[index], expected[index]);
-      if (chosen[index] != expected[index]) begin
-        errors++;
+    bit reached[KINDS];
+    total = 0;
+`ifndef PMD_MACROS
+    total++;
+    $error("the wrappers build macros only with PMD_MACROS defined");
+`endif
+    #2;
+
+    // every kind is the choice of some shape, so that each is checked at least once
+    for (int i = 0; i < SHAPES; i++) begin
+      total += errors[i];
+      if (uses_macro(SHAPE[i].depth, SHAPE[i].width, 1'b0)) begin
+        reached[cheapest(SHAPE[i].depth, SHAPE[i].width, 1'b0)] = 1'b1;
+      end
+      if (uses_macro(SHAPE[i].depth, SHAPE[i].width, 1'b1)) begin
+        reached[cheapest(SHAPE[i].depth, SHAPE[i].width, 1'b1)] = 1'b1;
       end
     end
-    if (errors != 0) begin
-      $error("%0d memories not tiled with the cheapest macro", errors);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (!reached[kind]) begin
+        total++;
+        $display("%s is the choice of no shape", MACROS[kind].name);
+      end
     end
-    $display("RAM tiling checks finished: %0d errors", errors);
+
+    if (total != 0) begin
+      $error("%0d memories not built from the cheapest macros", total);
+    end
+    $display("RAM tiling checks finished: %0d errors", total);
     $finish;
   end
 
