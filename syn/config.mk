@@ -6,12 +6,12 @@ export PLATFORM = asap7
 export SDC_FILE = $(dir $(DESIGN_CONFIG))pmd_top.sdc
 
 # MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram_256x64.lib \
-  $(LIB_DIR)/fakeram7_256x32.lib \
-  $(LIB_DIR)/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_64x28.lef \
+  $(PLATFORM_DIR)/lef/fakeram_64x20.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
+  $(LIB_DIR)/fakeram7_64x28.lib \
+  $(LIB_DIR)/fakeram_64x20.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -27,13 +27,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The core is given by its corners, because the macro columns need a known height. 262.44 um
-# holds six RAMs or seven register files a column, and the width sets the channels between the
-# columns (9.936 um here). The cells fill only the channels and the strip above the register
-# files, so the target density is well above the platform's.
-export DIE_AREA = 0 0 233.01 264.6
-export CORE_AREA = 1.08 1.08 231.93 263.52
-export PLACE_DENSITY = 0.90
+# The core is given by its corners, because the macro columns need a known height. 282.96 um
+# holds eight register files a column, and the width sets the channels between the columns
+# (7.776 um here). The cells fill only the channels and the free part of the last column, so
+# the target density is well above the platform's.
+export DIE_AREA = 0 0 196.452 285.12
+export CORE_AREA = 1.08 1.08 195.372 284.04
+export PLACE_DENSITY = 0.85
 
 # REPORTS
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_grt.tcl

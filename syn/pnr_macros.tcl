@@ -13,88 +13,170 @@ set core_top [expr { [$core yMax] / $dbu }]
 set x_grid 0.432
 set gap 2.0  ;# between macros, inside their halos
 
-proc macro_names { master_name } {
-  set names {}
-  foreach inst [[ord::get_db_block] getInsts] {
-    if { [[$inst getMaster] getName] eq $master_name } {
-      lappend names [$inst getName]
-    }
-  }
-  return [lsort -dictionary $names]
-}
-
 proc up_to_grid { x origin grid } {
   return [expr { $origin + ceil(($x - $origin) / $grid - 1e-6) * $grid }]
 }
 
-proc master_size { master_name } {
-  set master [[ord::get_db] findMaster $master_name]
+proc down_to_grid { x origin grid } {
+  return [expr { $origin + floor(($x - $origin) / $grid + 1e-6) * $grid }]
+}
+
+proc master_size { master } {
   set dbu [expr { double([[ord::get_db_block] getDbUnitsPerMicron]) }]
   return [list [expr { [$master getWidth] / $dbu }] [expr { [$master getHeight] / $dbu }]]
 }
 
-proc place_column { names left orientation bottom pitch } {
-  set y $bottom
-  foreach name $names {
-    place_macro -macro_name $name -location [list $left $y] -orientation $orientation
-    [[ord::get_db_block] findInst $name] setPlacementStatus LOCKED
-    set y [expr { $y + $pitch }]
+proc register_file { master_name } {
+  return [string match fakeregfile* $master_name]
+}
+
+# MACROS BY MASTER
+# Every macro of the platform has all its pins on its left edge. Masters are taken tallest first.
+set masters {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { ![$master isBlock] } {
+    continue
   }
+  set name [$master getName]
+  if { ![dict exists $masters $name] } {
+    lassign [master_size $master] width height
+    dict set masters $name [dict create width $width height $height names {}]
+  }
+  dict with masters $name {
+    lappend names [$inst getName]
+  }
+}
+set by_height {}
+foreach name [lsort -dictionary [dict keys $masters]] {
+  lappend by_height [list [dict get $masters $name height] $name]
+}
+set master_order {}
+foreach entry [lsort -real -decreasing -index 0 $by_height] {
+  lappend master_order [lindex $entry 1]
 }
 
 # COLUMNS
-# Every macro has its pins on one edge. The register files are mirrored (MY) so that their pins
-# face right, and the RAMs keep R0 with their pins to the left. A register-file column and a RAM
-# column face each other across one channel of cells, and each pair stands back to back with the
-# next, so that every channel serves two rows of pins.
-set register_masters {fakeregfile_128x64}
-set ram_masters {fakeram_256x64 fakeram7_256x32}
-set kinds {}
-set register_columns {}
-set ram_columns {}
-foreach master [concat $register_masters $ram_masters] {
-  set names [macro_names $master]
-  if { [llength $names] == 0 } {
-    continue
-  }
-  set orientation [expr { $master in $register_masters ? "MY" : "R0" }]
-  lassign [master_size $master] width height
-  set per_column [expr { int(floor(($core_top - $core_bottom + $gap) / ($height + $gap))) }]
+# A master fills whole columns from the bottom core edge as far as it can. The macros left over
+# from every master share the last columns, tallest first, each going into the first column
+# with room. A column is a list of {master name} pairs.
+set height_left [expr { $core_top - $core_bottom + $gap }]
+set columns {}
+set rest {}
+foreach master $master_order {
+  set names [lsort -dictionary [dict get $masters $master names]]
+  set pitch [expr { [dict get $masters $master height] + $gap }]
+  set per_column [expr { int(floor($height_left / $pitch + 1e-6)) }]
   if { $per_column < 1 } {
     error "the core is lower than $master"
   }
-  dict set kinds $master [dict create width $width pitch [expr { $height + $gap }] \
-    orientation $orientation]
-  for {set first 0} {$first < [llength $names]} {incr first $per_column} {
-    set column [list $master [lrange $names $first [expr { $first + $per_column - 1 }]]]
-    if { $master in $register_masters } {
-      lappend register_columns $column
-    } else {
-      lappend ram_columns $column
+  while { [llength $names] >= $per_column } {
+    set column {}
+    foreach name [lrange $names 0 [expr { $per_column - 1 }]] {
+      lappend column [list $master $name]
     }
+    lappend columns $column
+    set names [lrange $names $per_column end]
+  }
+  foreach name $names {
+    lappend rest [list $master $name]
   }
 }
 
-# Column order from the left edge: pairs first, then the columns left over, each behind its own
-# channel. An item is a column {master names} or a space (channel or gap).
-set pairs [expr { min([llength $register_columns], [llength $ram_columns]) }]
+proc column_height { column masters gap } {
+  set height 0.0
+  foreach macro $column {
+    set height [expr { $height + [dict get $masters [lindex $macro 0] height] + $gap }]
+  }
+  return $height
+}
+
+set shared {}
+foreach macro $rest {
+  set pitch [expr { [dict get $masters [lindex $macro 0] height] + $gap }]
+  set placed 0
+  for {set index 0} {$index < [llength $shared]} {incr index} {
+    set column [lindex $shared $index]
+    if { [column_height $column $masters $gap] + $pitch <= $height_left + 1e-6 } {
+      lset shared $index [concat $column [list $macro]]
+      set placed 1
+      break
+    }
+  }
+  if { !$placed } {
+    lappend shared [list $macro]
+  }
+}
+set columns [concat $columns $shared]
+
+# A register file facing left is set off the grid by the amount that a mirrored one's pins are,
+# so that its pins meet the tracks as in the mirrored orientation. On the grid itself the router
+# left some 100 violations at every such macro, in trials and in the block.
+proc left_offset { master masters grid } {
+  if { ![register_file $master] } {
+    return 0.0
+  }
+  set width [dict get $masters $master width]
+  return [expr { $width - floor($width / $grid + 1e-6) * $grid }]
+}
+
+proc column_width { item masters grid } {
+  lassign $item facing column
+  set width 0.0
+  foreach macro $column {
+    set master [lindex $macro 0]
+    set offset [expr { $facing eq "left" ? [left_offset $master $masters $grid] : 0.0 }]
+    set width [expr { max($width, [dict get $masters $master width] + $offset) }]
+  }
+  return $width
+}
+
+# PAIRS
+# Two columns face each other across one channel of cells, the left one mirrored (MY) so that
+# its pins face right, and each pair stands back to back with the next. Columns of register
+# files alone take the left place and the others the right, as register files and RAMs stood
+# before. Columns of one family left over pair among themselves, and a last single column faces
+# left behind a channel of its own. An item is a column {facing macros} or a space (channel or
+# gap).
+set register_columns {}
+set other_columns {}
+foreach column $columns {
+  set registers_only 1
+  foreach macro $column {
+    if { ![register_file [lindex $macro 0]] } {
+      set registers_only 0
+    }
+  }
+  if { $registers_only } {
+    lappend register_columns $column
+  } else {
+    lappend other_columns $column
+  }
+}
+set pairs [expr { min([llength $register_columns], [llength $other_columns]) }]
+set ordered {}
+for {set index 0} {$index < $pairs} {incr index} {
+  lappend ordered [lindex $register_columns $index] [lindex $other_columns $index]
+}
+set ordered [concat $ordered [lrange $register_columns $pairs end] \
+  [lrange $other_columns $pairs end]]
+
 set items {}
-for {set pair 0} {$pair < $pairs} {incr pair} {
-  if { $pair > 0 } {
+for {set index 0} {$index < [llength $ordered]} {incr index 2} {
+  if { $index > 0 } {
     lappend items gap
   }
-  lappend items [lindex $register_columns $pair] channel [lindex $ram_columns $pair]
-}
-foreach column [lrange $ram_columns $pairs end] {
-  lappend items channel $column
-}
-foreach column [lrange $register_columns $pairs end] {
-  lappend items gap $column channel
+  if { $index + 1 < [llength $ordered] } {
+    lappend items [list right [lindex $ordered $index]] channel \
+      [list left [lindex $ordered [expr { $index + 1 }]]]
+  } else {
+    lappend items channel [list left [lindex $ordered $index]]
+  }
 }
 
 # CHANNEL WIDTH
 # The widest channel on the grid that still fits every column in the core.
-proc column_lefts { items kinds channel gap origin grid } {
+proc column_lefts { items masters channel gap origin grid } {
   set x $origin
   set lefts {}
   foreach item $items {
@@ -104,7 +186,7 @@ proc column_lefts { items kinds channel gap origin grid } {
       default {
         set x [up_to_grid $x $origin $grid]
         lappend lefts $x
-        set x [expr { $x + [dict get $kinds [lindex $item 0] width] }]
+        set x [expr { $x + [column_width $item $masters $grid] }]
       }
     }
   }
@@ -117,12 +199,12 @@ foreach item $items {
   switch -- $item {
     channel {}
     gap { set fixed [expr { $fixed + $gap }] }
-    default { set fixed [expr { $fixed + [dict get $kinds [lindex $item 0] width] }] }
+    default { set fixed [expr { $fixed + [column_width $item $masters $x_grid] }] }
   }
 }
 set channel [expr { floor(($core_right - $core_left - $fixed) / $channels / $x_grid) * $x_grid }]
 while { 1 } {
-  lassign [column_lefts $items $kinds $channel $gap $core_left $x_grid] lefts right
+  lassign [column_lefts $items $masters $channel $gap $core_left $x_grid] lefts right
   if { $right <= $core_right + 1e-6 } {
     break
   }
@@ -134,13 +216,31 @@ if { $channel < 2 * $gap + $x_grid } {
 puts [format "Macro columns: %d, channels of %.3f um" [llength $lefts] $channel]
 
 # PLACEMENT
-set column 0
+# A column facing left keeps its macros at R0 against its left edge. A column facing right
+# mirrors them and sets each as far right as the grid allows, so that the pins of a narrower
+# macro are still near the channel.
+set index 0
 foreach item $items {
   if { $item in {channel gap} } {
     continue
   }
-  lassign $item master names
-  place_column $names [lindex $lefts $column] [dict get $kinds $master orientation] \
-    $core_bottom [dict get $kinds $master pitch]
-  incr column
+  lassign $item facing column
+  set left [lindex $lefts $index]
+  set width [column_width $item $masters $x_grid]
+  set y $core_bottom
+  foreach macro $column {
+    lassign $macro master name
+    if { $facing eq "left" } {
+      set x [expr { $left + [left_offset $master $masters $x_grid] }]
+      set orientation R0
+    } else {
+      set x [down_to_grid [expr { $left + $width - [dict get $masters $master width] }] \
+        $core_left $x_grid]
+      set orientation MY
+    }
+    place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+    [$block findInst $name] setPlacementStatus LOCKED
+    set y [expr { $y + [dict get $masters $master height] + $gap }]
+  }
+  incr index
 }
