@@ -96,7 +96,11 @@ module ram_wrapper_check #(
   endfunction
 
   function automatic logic [WIDTH-1:0] random_word();
-    return WIDTH'({$urandom, $urandom, $urandom, $urandom});
+    logic [WIDTH+31:0] word;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+      word[bit_index+:32] = $urandom;
+    end
+    return word[WIDTH-1:0];
   endfunction
 
   initial begin
