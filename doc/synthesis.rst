@@ -3,8 +3,9 @@ Synthesis
 
 We synthesize the default build (BINS 4, three materials, degree 3, eight lanes, 4,096 pixels a
 view) at 425 MHz (2.35 ns) against the ASAP7 RVT slow-corner (SS) cell libraries. The RAM
-wrappers are built with ``PMD_MACROS``, so every array over 4,096 bits becomes ASAP7 fakeram or
-fakeregfile macros. The macros are black boxes taken from their Liberty files, and the simulation
+wrappers are built with ``PMD_MACROS``, so that every memory is built from the ASAP7 fakeram or
+fakeregfile macros of least footprint, or from flops where those take less area (see Memories).
+The macros are black boxes taken from their Liberty files, and the simulation
 models in ``rtl/macros/`` are never read by synthesis. ``tools/README.rst`` names the synthesis tool
 and its version.
 
@@ -52,11 +53,180 @@ The only timing exception is ``set_false_path -from rst_ni``. The pin is asynchr
 just the two flops of the reset synchronizer, which release the internal reset on the clock. The
 internal reset is timed from the synchronizer as a recovery check.
 
+Memories
+--------
+
+Every memory of the block is an instance of one of two RAM wrappers, and each wrapper decides at
+elaboration whether its memory is built from flops or from macros of the ASAP7 platform, and from
+which kind. ``pmd_ram_1p`` (one read or write a cycle) weighs every macro of the platform that
+can be the cheapest, the register files included. ``pmd_ram_1r1w`` (a read and a write in the same
+cycle) weighs the three register files only, because the single-port SRAMs take one access a
+cycle. A one-port memory that gets a register file is handed to ``pmd_ram_1r1w``, with the read
+and the write enable taken from its one port. The choice is made only with ``PMD_MACROS``, which
+synthesis and the ``macros.*`` runs define. Without it every memory is a flop array.
+
+The cost of a kind is the number of macros that the memory needs, times the macro's footprint,
+its LEF size with the 2 um placement halo on every side. A single-port SRAM holds one word a row.
+A register file has a bit-wise write mask, so words of up to half its width share a row, a power
+of two of them, and the wrapper selects the word with the low address bits. The kind of least
+cost wins, and the first in the wrapper's list wins a tie.
+
+A memory is built from macros where the cheapest kind costs less than flops, which we take as 0.58
+um2 a bit. Synthesis gives 0.45 um2 of cells a bit for flop arrays of 512 to 4,096 bits (864 um2 for
+64 x 30), and the layout of the earlier text ran at 78% utilization. This rule replaces the earlier
+one, which built arrays of 4,096 bits or fewer from flops. The smallest macro, ``fakeram_64x20``,
+takes 141.7 um2 with its halo and is cheaper than flops from about 250 bits, so the old limit cost
+area. At the default build it moves only the neighbour unit's payload store (64 x 30), from 864 um2
+of flops to two ``fakeram_64x20``.
+
+====================== ========= ======= ============== ================
+Macro                  Words     Ports   LEF size (um)  Footprint (um2)
+====================== ========= ======= ============== ================
+``fakeram_32x46``      32 x 46   1       6.08 x 11.2    153.2
+``fakeram_64x20``      64 x 20   1       5.32 x 11.2    141.7
+``fakeram7_64x21``     64 x 21   1       5.51 x 11.2    144.6
+``fakeram_64x22``      64 x 22   1       5.89 x 11.2    150.3
+``fakeram7_64x25``     64 x 25   1       13.11 x 6.0    171.1
+``fakeram7_64x28``     64 x 28   1       14.63 x 6.0    186.3
+``fakeram7_256x32``    256 x 32  1       8.36 x 42.0    568.6
+``fakeram7_256x34``    256 x 34  1       8.93 x 42.0    594.8
+``fakeram_256x128``    256 x 128 1       16.72 x 84.0   1,823.4
+``fakeram7_256x256``   256 x 256 1       33.25 x 84.0   3,278.0
+``fakeram_512x8``      512 x 8   1       4.18 x 42.0    376.3
+``fakeram7_2048x39``   2048 x 39 1       20.33 x 166.6  4,150.7
+``fakeregfile_32x46``  32 x 46   1R1W    6.08 x 16.8    209.7
+``fakeregfile_64x64``  64 x 64   1R1W    8.36 x 28.0    395.5
+``fakeregfile_128x64`` 128 x 64  1R1W    8.36 x 33.6    464.7
+====================== ========= ======= ============== ================
+
+The single-port SRAMs have the ports ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in`` and
+``rd_out``, and the register files ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
+``wen_in``, ``waddr_in``, ``wdata_in`` and ``wmask_in``, in their Liberty files and LEFs alike.
+Every one has all its signal pins on its left edge, on M4. Their Liberty files give the same
+timing to all of them (218 ps from the clock to read data, 50 ps of setup and hold). The models
+in ``rtl/macros/`` follow the Liberty function: a write stores the word, a read gives it one cycle
+later, and a single-port SRAM gives no read data in a cycle that writes. The platform's own Verilog
+models OR the written word into the old one, and two of its three register-file models have the
+ports of a single-port SRAM, so they are not used.
+
+The platform has three more macros, which the wrappers leave out: ``fakeram_256x64``,
+``fakeram7_128x64`` and ``fakeram7_64x256``. ``fakeregfile_128x64`` holds their words in less
+footprint in every shape. Two of them replace one ``fakeram_256x64`` (929.5 against 953.1 um2),
+one replaces a ``fakeram7_128x64`` (464.7 against 530.4 um2) and four replace a
+``fakeram7_64x256`` (1,859 against 1,892 um2). No memory could ever be built from them, so they
+would only be dead branches of ``pmd_ram_1p``.
+
+Choices
+~~~~~~~
+
+The choice for every memory of the default build, with the next best kind, both by the cost above.
+The PILEUP table of the rate corrector is listed as its instance will be, a ``pmd_ram_1r1w`` of
+2 x 32 x 2^clog2(BINS - 1) words of 48 bits. It is not yet in the RTL of this text, so the
+figures of ``make synth`` and ``make pnr`` below do not include it.
+
+===================== ========== ==== ========================== ========= =========================
+Memory                Words      Port Choice                     Footprint Next best (um2)
+                                                                 (um2)
+===================== ========== ==== ========================== ========= =========================
+air references x 2    4096 x 64  1p   64 ``fakeregfile_128x64``  29,743    32 ``fakeram_256x64``
+                                                                           30,500
+group map x 2         512 x 48   1p   8 ``fakeregfile_128x64``   3,718     4 ``fakeram_256x64``
+                                                                           3,812
+bad-pixel map         128 x 64   1r1w 1 ``fakeregfile_128x64``   465       2 ``fakeregfile_64x64``
+                                                                           791
+rate table            128 x 48   1r1w 1 ``fakeregfile_128x64``   465       2 ``fakeregfile_64x64``
+                                                                           791
+coefficient bank x 8  896 x 24   1r1w 32 ``fakeregfile_128x64``  14,872    56 ``fakeregfile_64x64``
+                                                                           22,149
+line buffer x 2       64 x 81    1p   6 ``fakeram7_64x28``       1,118     8 ``fakeram7_64x21``
+                                                                           1,156
+payload store         64 x 30    1p   2 ``fakeram_64x20``        283       2 ``fakeram7_64x21``, 289
+                                                                           flops 1,114
+pile-up table         256 x 48   1r1w 2 ``fakeregfile_128x64``   930       4 ``fakeregfile_64x64``
+                                                                           1,582
+===================== ========== ==== ========================== ========= =========================
+
+The two copies of the bad-pixel map and of the rate table share one RAM each, with the copy as the
+top address bit. The coefficient banks pack two 24-bit words into each row of a register file. No
+array of the default build is left in flops. Without the pile-up table, the macros of the default
+build take 50,664 um2 of footprint, where those of the earlier text took 53,525 um2 besides 864 um2
+of flops. The line buffers alone shrink from 3,411 um2 (six ``fakeram7_256x32``, three quarters of
+each never addressed) to 1,118 um2.
+
+The LANES 16 build (ROW_MAX 256, BINS 5, degree 4, 16,384 pixels) takes these:
+
+===================== ========== ==== ========================== ========= =========================
+Memory                Words      Port Choice                     Footprint Next best (um2)
+                                                                 (um2)
+===================== ========== ==== ========================== ========= =========================
+air references x 2    16384 x 80 1p   48 ``fakeram7_2048x39``    199,234   384 ``fakeram7_256x32``
+                                                                           218,327
+group map x 2         2048 x 48  1p   32 ``fakeregfile_128x64``  14,872    16 ``fakeram_256x64``
+                                                                           15,250
+bad-pixel map         512 x 64   1r1w 4 ``fakeregfile_128x64``   1,859     8 ``fakeregfile_64x64``
+                                                                           3,164
+rate table            128 x 48   1r1w 1 ``fakeregfile_128x64``   465       2 ``fakeregfile_64x64``
+                                                                           791
+coefficient bank x 16 1536 x 24  1r1w 96 ``fakeregfile_128x64``  44,615    192 ``fakeregfile_64x64``
+                                                                           75,939
+line buffer x 2       256 x 101  1p   6 ``fakeram7_256x34``      3,569     2 ``fakeram_256x128``
+                                                                           3,647
+payload store         256 x 33   1p   1 ``fakeram7_256x34``      595       2 ``fakeregfile_128x64``
+                                                                           930
+pile-up table         256 x 48   1r1w 2 ``fakeregfile_128x64``   930       4 ``fakeregfile_64x64``
+                                                                           1,582
+===================== ========== ==== ========================== ========= =========================
+
+Only the default build is synthesized and laid out. The layout's column floorplan, not the
+footprint, decides the core area. At the default build it bears out the footprint's choice, as
+"Register files against RAMs" in the layout section shows.
+
+Tests
+~~~~~
+
+``mutants.ram_tiling`` (``dv/unit/ram_tiling``) checks the choice of both wrappers, macros or
+flops and which kind, on 30 shapes: the memories of the default, ROW_MAX 256 and swept builds, and
+shapes in which each remaining kind wins. It works the choice out again in
+``ram_reference_pkg.sv`` from the LEF sizes, and every kind must be the choice of some shape.
+``unit.ram_wrappers.macros`` and ``unit.ram_wrappers.read_x`` build the same 30 shapes through
+both wrappers, write and read each against a reference array, and fail unless every kind was
+built. The ``read_x`` run also checks that an idle macro's x reaches the wrapper output. The
+``macros.*`` runs reach the kinds that the block's own builds take:
+
+====================== =============================================================================
+Macro                  Runs with the block's memories
+====================== =============================================================================
+``fakeregfile_128x64`` every ``macros.*`` run of the default build (air references, group map,
+                       coefficient banks, bad-pixel map, rate table)
+``fakeregfile_64x64``  ``macros.unit.neighbour.lanes4`` (line buffers, one port),
+                       ``macros.unit.neighbour.bins6`` (payload store, one port, two words a row)
+``fakeram7_64x28``     ``macros.unit.neighbour``, ``macros.neighbour.view_shapes`` (line buffers),
+                       ``macros.unit.neighbour.bins2``, ``macros.soak.neighbour.bins2`` (payload
+                       store)
+``fakeram_64x20``      ``macros.unit.neighbour``, ``macros.neighbour.view_shapes`` (payload store)
+``fakeram7_64x21``     ``macros.unit.neighbour.bins2``, ``macros.soak.neighbour.bins2`` (line
+                       buffers)
+``fakeram7_64x25``     ``macros.unit.neighbour.lanes4`` (payload store)
+``fakeram_32x46``      ``macros.lanes4.views`` (group map), ``macros.unit.neighbour.row8`` (line
+                       buffers)
+``fakeram7_256x34``    ``macros.unit.neighbour.lanes16`` (line buffers, payload store)
+``fakeram7_2048x39``   ``macros.bins6.table_bursts_readback``, ``macros.unit.log_norm.bins6`` (air
+                       references)
+====================== =============================================================================
+
+``fakeregfile_32x46``, ``fakeram_64x22``, ``fakeram7_256x32``, ``fakeram_256x128``,
+``fakeram7_256x256`` and ``fakeram_512x8`` hold no memory of any build and are reached by the
+unit runs of the wrappers only. The neighbour unit uses its line buffers and payload store only
+with charge-sharing compensation on, so the top-level ``macros.*`` runs with the mode off do not
+reach them. The unit runs of the neighbour unit at BINS 6, LANES 4, LANES 16 and ROW_MAX 8 and
+``macros.soak.neighbour.bins2`` are in the full list.
+
 Results
 -------
 
 The figures of this section and of the layout below were measured on release 1.0. Those of the
-current text, with the neighbour unit, are given under "With the neighbour unit" in each section.
+neighbour unit's text are given under "With the neighbour unit", and those of the current text,
+with the macro choices of "Memories" above, under "With the full macro catalogue" in each section.
 
 Whole block, flat build:
 
@@ -138,7 +308,7 @@ With the neighbour unit
 
 The neighbour unit is always compiled in and adds six ``fakeram7_256x32`` macros for its line
 buffers. Its payload store (64 x 30 bits) is under the macro limit and is built from flops. Flat
-build of the current text:
+build of that text:
 
 =================================== ==================== ========================
 Figure                              Value                Measured by
@@ -164,6 +334,43 @@ Memory                   Macro                    Count  Area (um2)
 ======================== ======================== ====== ==========
 neighbour line buffers   ``fakeram7_256x32``      6      2,064
 ======================== ======================== ====== ==========
+
+With the full macro catalogue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The current text builds its memories as the tables under "Memories" give. Flat build:
+
+=================================== ==================== ========================
+Figure                              Value                Measured by
+=================================== ==================== ========================
+Worst slack (layout estimate)       +1 ps (met)          ``make synth``
+Latest path                         lane multiply,       ``make synth``
+                                    ``s1_operand_q`` to
+                                    ``s2_value_q``
+Cells                               61,456               ``make synth``
+Total area                          38,369 um2           ``make synth``
+Standard-cell area                  8,640 um2            ``make synth``
+Macro area                          29,729 um2           ``make synth``
+Flops                               13,594               ``make synth``
+=================================== ==================== ========================
+
+======================== ======================== ====== ==========
+Memory                   Macro                    Count  Area (um2)
+======================== ======================== ====== ==========
+air references, 2 copies ``fakeregfile_128x64``   64     17,612
+group map, 2 copies      ``fakeregfile_128x64``   8      2,202
+bad-pixel map, 2 copies  ``fakeregfile_128x64``   1      275
+rate table, 2 copies     ``fakeregfile_128x64``   1      275
+coefficient banks        ``fakeregfile_128x64``   32     8,806
+neighbour line buffers   ``fakeram7_64x28``       6      451
+neighbour payload store  ``fakeram_64x20``        2      107
+======================== ======================== ====== ==========
+
+The sequential cells take 4,258 um2 of the standard-cell area. Against the neighbour unit's text
+the block is 7,032 um2 (15.5%) smaller, 6,458 um2 of it macros and 573 um2 cells. The payload
+store's 1,950 flops (864 um2 in a build of their own) are gone, and the read selects of the air
+references and the group map, which now choose among twice as many macros, take part of that back.
+The estimate meets the clock, and the latest path is the lane multiply, not a memory read.
 
 Units
 -----
@@ -246,7 +453,7 @@ Target                    What it runs                                  Result  
                           with the reference model as scoreboard
 ========================= ============================================= =============== =========
 
-All three results are those of the 50,035-cell netlist of the current text, run in one make call
+All three results are those of the 50,035-cell netlist of release 1.0, run in one make call
 that synthesized once, with other jobs loading the machine. The gate-level run has a wall-clock limit
 of 90 min instead of the 30 min of a test run, because on a loaded machine it came close to 30 min
 and once passed it. The equivalence checker itself took under 2 min.
@@ -333,8 +540,8 @@ Floorplan size
 Area comes first for this block, so we shrank the core in steps and kept the smallest that meets
 the sign-off below. Each step was a full ``make pnr``. The first row is the earlier result, and the
 next three ran on the 52,156-cell netlist of the synthesis at medium effort. The next seven ran on
-the 50,008-cell netlist of an earlier text, and the last three on the 50,035-cell netlist of the
-current text, on which the earlier choice of 204.7 um no longer routes.
+the 50,008-cell netlist of an earlier text, and the last three on the 50,035-cell netlist of
+release 1.0, on which the earlier choice of 204.7 um no longer routes.
 
 ============= ========= ========== ===== ======= ========== ========= ============================
 Core (um)     Columns   Channels   Util. Density WC setup   BC hold   Result
@@ -482,12 +689,11 @@ Not run, or not judged:
 With the neighbour unit
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The current text adds the six ``fakeram7_256x32`` line buffers of the neighbour unit, which
-``syn/config.mk`` lists with the other macros. They are as tall as ``fakeram_256x64`` and have
-their pins on the left edge as well, so ``syn/pnr_macros.tcl`` treats them as RAMs. They keep R0
-and stand in one column at the right edge of the core, behind a channel of their own, after the
-``fakeram_256x64`` column that is left over from the pairs. That gives twelve columns and seven
-channels.
+The neighbour unit's text adds its six ``fakeram7_256x32`` line buffers, which its ``syn/config.mk``
+listed with the other macros. They are as tall as ``fakeram_256x64`` and have their pins on the left
+edge as well, so its ``syn/pnr_macros.tcl`` treated them as RAMs. They kept R0 and stood in one
+column at the right edge of the core, behind a channel of their own, after the ``fakeram_256x64``
+column that is left over from the pairs. That gave twelve columns and seven channels.
 
 The netlist has 64,309 cells where release 1.0 had 50,035, and its standard-cell area grew by
 about 30%, so the channels had to grow as well as the core. Each step below was a full
@@ -564,5 +770,122 @@ missed by 117.4 ps in the same core at a density of 0.95, and the BC hold slack 
 back, and the fix for it then belongs in the RTL of the lane, not in the clock.
 
 The gate-level runs (``make gatesim``, ``make xreset``) and ``make equivalence`` have not been
-run on the current text. The items under "Not run, or not judged" above hold for this layout as
-well.
+run on that text. The items under "Not run, or not judged" above hold for this layout as well.
+
+With the full macro catalogue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The current text has no single-port RAM column left: 106 ``fakeregfile_128x64``, six
+``fakeram7_64x28`` and two ``fakeram_64x20`` (``syn/config.mk`` lists their LEF and Liberty
+files). ``syn/pnr_macros.tcl`` now works for any set of macros:
+
+* Masters are taken tallest first, and each fills whole columns from the bottom core edge. The
+  macros left over from all masters share the last columns, each going into the first one with
+  room.
+* Two columns face each other across a channel, the left one mirrored (MY). A column of register
+  files alone takes the left place and any other column the right, so that register files and
+  RAMs pair as before. Columns left over pair among themselves, and a last single column faces
+  left behind a channel of its own.
+* The widest channel on the 0.432 um grid that fits the core is taken, as before.
+
+The core is 282.96 um high, which holds eight register files a column. That gives 13 columns of
+register files and one shared column (two register files, the two ``fakeram_64x20`` and the six
+``fakeram7_64x28``, 146 um of its height), so 14 columns in seven pairs and seven channels. At the
+old height of 262.44 um, seven register files a column need 16 columns and eight channels.
+
+Register files now face left (R0) as well, in every second column. On the 0.432 um grid, as the
+mirrored ones stand, they did not route: the first run stopped with 10,522 violations after five
+rounds, nearly all on M4 at the pins of the R0 columns and of three of the seven mirrored ones,
+where the router's wires ran into the ends of the macro's supply straps. In a trial outside the
+repository with two pairs of facing register-file columns, three macros each, the R0 columns left 90
+to 140 violations a macro on the grid and 312 a macro 0.128 um off it, and none 0.152 um off it,
+while the mirrored columns facing them routed clean in every case. 0.152 um is the register file's
+width (8.36 um) modulo the grid, so a macro set there has its pins on the tracks exactly as a
+mirrored one on the grid. The script sets every R0 register file off the grid by that amount. The
+RAMs and the small SRAMs keep R0 on the grid, where they routed clean.
+
+Each step below was a full ``make pnr`` on the netlist of ``make synth`` (61,456 cells):
+
+============= ========== ======= ===== ========== ========= ========================================
+Core (um)     Channels   Density Util. WC setup   BC hold   Result
+============= ========== ======= ===== ========== ========= ========================================
+198.0 x 283.0 8.640      0.90    72.6% +217.5 ps  +12.4 ps  fails, R0 register files on the grid,
+                                       (global    (global   10,522 router violations, stopped
+                                       route)     route)
+200.3 x 283.0 8.640      0.90    72.0% +145.0 ps  +19.1 ps  fails, 113 router violations
+                                       (global    (global
+                                       route)     route)
+200.3 x 283.0 8.640      0.85    71.9% +256.9 ps  +12.2 ps  passes
+194.3 x 283.0 7.776      0.85    74.0% +31.5 ps   +0.7 ps   passes, chosen
+191.3 x 283.0 7.344      0.85    74.1% -3,783 ps  -187.0 ps fails, no room in the rows for hold
+                                       (global    (global   buffers, stopped
+                                       route)     route)
+============= ========== ======= ===== ========== ========= ========================================
+
+The second run left 113 violations on M4 to M6, mostly at the write-data pins of the air
+reference register files. Each write-data bit of an air copy goes to 32 macros in four columns,
+and the router crossed the columns over the macros at the same height. At a density of 0.85 the
+cells spread out further and the same floorplan routed clean.
+
+Results of the chosen floorplan, from ``make pnr`` on ``syn/config.mk`` as committed:
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              -11.3 ps      +31.5 ps      ``make pnr``
+WC hold slack               +1.1 ps       +41.0 ps      ``make pnr``
+BC setup slack              +561.9 ps     +554.6 ps     ``make pnr``
+BC hold slack               +0.4 ps       +0.7 ps       ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations                         0             ``make pnr``
+Core area                   54,977 um2    54,977 um2    ``make pnr``
+Macro area                  30,421 um2    30,421 um2    ``make pnr``
+Standard-cell area          10,246 um2    10,246 um2    ``make pnr``
+Utilization                 74.0%         74.0%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The core is 194.3 x 283.0 um, 9.3% smaller than the 60,584 um2 of the neighbour unit's text, and
+the macros take 6,517 um2 less. Only the figures after detailed route count for sign-off. The
+worst paths at sign-off:
+
+=========== ================================================================================
+Check       Path
+=========== ================================================================================
+WC setup    ``u_log_norm.u_log_unit``, ``lookup_product_q`` to ``multiply_product_q[39]``
+WC hold     ``s_axis_tdata[8]`` to ``u_ingress.view_q[8]``
+BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
+BC hold     ``u_coef_store.read_addr_q[33]`` to the read address of a coefficient-bank macro
+=========== ================================================================================
+
+The reset recovery checks meet by 1,088.7 ps at WC and the removal checks by 56.1 ps at BC. The
+routed netlist was proved against the RTL as before, with the 114 macros compared at their pins.
+The flow took 10 min 13 s on four threads and the proof under a minute. The first run of these
+settings gave the same figures and the same layout at every step.
+
+The margins are thin. BC hold meets by 0.7 ps on a coefficient-bank read address, and WC setup
+by 31.5 ps on the log unit's multiply. The run of the same netlist at 8.640 um channels met them
+by 12.2 ps and 256.9 ps, so a larger netlist may need that core back.
+
+``make gatesim``, ``make xreset`` and ``make equivalence`` have not been run on the current text,
+and the items under "Not run, or not judged" above hold for this layout as well.
+
+Register files against RAMs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The footprint puts the air references and the group map on register files, 2.5% below the
+``fakeram_256x64`` that they used before. In the core the register files cost more than their
+footprint suggests, because a column of register files holds fewer bits than a column of RAMs, so a
+memory needs more columns, and every column needs half a channel. We kept the footprint's choice,
+because the column count works out in its favour here. Laid out as above, the register files need 14
+columns and seven channels. With the air references on 32 ``fakeram_256x64`` (and the group map
+still on register files), the old core height of 262.44 um holds six pairs: six columns of seven
+register files, five of six RAMs and one shared column. For the same free area as the chosen core
+(17,400 um2 in the channels and the shared column), its six channels must be 9.5 um wide, which
+gives a core of about 220 x 262.4 um, or 57,700 um2, 5% more than the chosen one. With every
+one-port memory on RAMs, as in the earlier text, the estimate is 58,100 um2 if the small macros face
+a mirrored RAM column across a channel, an orientation that has not been routed, and 58,600 um2 if
+they take a seventh channel. These are estimates by the same column arithmetic, not layouts. Neither
+floorplan was run through ``make pnr``.
