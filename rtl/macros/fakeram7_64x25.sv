@@ -1,16 +1,16 @@
-// Simulation model of the 256 x 64 single-port SRAM macro; read data holds until the next read.
+// Simulation model of the 64 x 25 single-port SRAM macro; read data holds until the next read.
 `include "pmd_macro_read_x.svh"
 
-module fakeram_256x64 (
+module fakeram7_64x25 (
     input  logic        clk,
     input  logic        ce_in,
     input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [63:0] wd_in,
-    output logic [63:0] rd_out
+    input  logic [ 5:0] addr_in,
+    input  logic [24:0] wd_in,
+    output logic [24:0] rd_out
 );
 
-  logic [63:0] mem[256];
+  logic [24:0] mem[64];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
