@@ -3,7 +3,8 @@ module pmd_rate_corr_progress_formal
   import pmd_pkg::*;
 #(
     parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
-    parameter int unsigned STALL_MAX = 3
+    parameter int unsigned STALL_MAX = 3,
+    parameter int unsigned PILEUP    = 0  // 0 off, 1 on, 2 chosen pixel by pixel
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,14 +62,30 @@ module pmd_rate_corr_progress_formal
       .table_write_i      (table_write)
   );
 
+  // PILE-UP MODE
+  // Each setting is a task of its own. Chosen pixel by pixel, the mode changes between any two
+  // pixels, and the pixel after a change waits until the one before has issued its last product.
+  always_comb begin
+    if (PILEUP == 0) begin
+      assume (!params_i[0].modes[MODE_PILEUP] && !params_i[1].modes[MODE_PILEUP]);
+    end else if (PILEUP == 1) begin
+      assume (params_i[0].modes[MODE_PILEUP] && params_i[1].modes[MODE_PILEUP]);
+    end
+  end
+
   // ENVIRONMENT AND BOUNDS
+  // At BINS 2 and R = 3 the bounds are 4, 5 and 9 cycles of input wait and 15, 19 and 21 cycles of
+  // latency for the three settings, each reached by the cover task.
+  localparam int unsigned WAIT_BASE = (PILEUP == 0) ? 1 : (PILEUP == 1) ? 2 : 6;
+  localparam int unsigned LATENCY_BASE = (PILEUP == 0) ? 6 : (PILEUP == 1) ? 10 : 12;
+
   pmd_stage_progress_formal #(
       .CFG           (CFG),
       .tag_t         (tag_t),
       .STALL_MAX     (STALL_MAX),
-      .WAIT_BASE     (1),
+      .WAIT_BASE     (WAIT_BASE),
       .WAIT_STALLS   (1),
-      .LATENCY_BASE  (6),
+      .LATENCY_BASE  (LATENCY_BASE),
       .LATENCY_STALLS(3)
   ) u_progress (
       .clk_i        (clk_i),

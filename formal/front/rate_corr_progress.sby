@@ -1,18 +1,27 @@
 [tasks]
-prove
-cover
+prove_off prove
+prove_on prove
+cover_off cover
+cover_on cover
+cover_change cover
 
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 30
+cover_off: depth 30
+cover_on: depth 40
+cover_change: depth 40
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 --top pmd_rate_corr_progress_formal
+prove_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=0 --top pmd_rate_corr_progress_formal
+cover_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=0 --top pmd_rate_corr_progress_formal
+prove_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=1 --top pmd_rate_corr_progress_formal
+cover_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=1 --top pmd_rate_corr_progress_formal
+cover_change: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=2 --top pmd_rate_corr_progress_formal
 prep -top pmd_rate_corr_progress_formal
 
 [files]
