@@ -65,21 +65,21 @@ module ram_tiling_check #(
     return 0;
   endfunction
 
-  // The one-port wrapper hands a register file to the two-port wrapper, which must pick the same.
-  int inner_errors;
-  if (SINGLE_MACRO && MACROS[SINGLE_KIND].two_port) begin : g_inner
-    assign inner_errors = compare(
-        "pmd_ram_1p inner",
-        u_single.g_two_port.u_ram.USE_MACRO,
-        u_single.g_two_port.u_ram.macro_depth(u_single.g_two_port.u_ram.KIND),
-        u_single.g_two_port.u_ram.macro_width(u_single.g_two_port.u_ram.KIND),
-        1'b1,
-        SINGLE_MACRO,
-        SINGLE_KIND
-    );
-  end else begin : g_no_inner
-    assign inner_errors = 0;
-  end
+  // The one-port wrapper hands a register file to a two-port wrapper of the same size, which must
+  // pick the same one. u_dual is such a wrapper.
+  function automatic int inner_check();
+    if (!u_single.USE_MACRO || u_single.KIND < u_single.TWO_PORT_FIRST) begin
+      return 0;
+    end
+    if (!u_dual.USE_MACRO ||
+        u_dual.macro_depth(u_dual.KIND) != u_single.macro_depth(u_single.KIND) ||
+        u_dual.macro_width(u_dual.KIND) != u_single.macro_width(u_single.KIND)) begin
+      $display("pmd_ram_1p %0dx%0d: the two-port wrapper would not build its register file",
+               DEPTH, WIDTH);
+      return 1;
+    end
+    return 0;
+  endfunction
 
   initial begin
     errors = 0;
@@ -89,7 +89,7 @@ module ram_tiling_check #(
                       u_single.KIND >= u_single.TWO_PORT_FIRST, SINGLE_MACRO, SINGLE_KIND);
     errors += compare("pmd_ram_1r1w", u_dual.USE_MACRO, u_dual.macro_depth(u_dual.KIND),
                       u_dual.macro_width(u_dual.KIND), 1'b1, DUAL_MACRO, DUAL_KIND);
-    errors += inner_errors;
+    errors += inner_check();
     $display("%0dx%0d: one port %s, two ports %s", DEPTH, WIDTH, choice(SINGLE_MACRO, SINGLE_KIND),
              choice(DUAL_MACRO, DUAL_KIND));
   end
