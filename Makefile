@@ -199,7 +199,8 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 
 # FORMAL
 # Each task of a proof file is a job of its own, so that make spreads the tasks of one file over
-# the cores. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
+# the cores. Each job has a work folder of its own, status database included, because tasks that
+# share a folder prefix race on that database. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
 # formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
 FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
@@ -220,7 +221,7 @@ formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "  PROVE $*"
-	@sby -f --prefix $(BUILD)/formal/$(call formal_name,$*) $(call formal_file,$*) \
+	@sby -f -d $(BUILD)/formal/$* $(call formal_file,$*) \
 	  $(call formal_task,$*) > $(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/formal/$*.log; echo "proof failed: $*"; exit 1; }
 
