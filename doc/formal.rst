@@ -125,14 +125,22 @@ of one job side by side.
      - GROUPS 4, PIXELS_MAX 256, BINS 4
      - smtbmc, induction depth 1, unbounded
      - in the ``loader`` run of ``view_seq``
-   * - ``rate_corr_progress``
+   * - ``rate_corr_progress`` (prove_off, prove_on, covers)
      - pmd_rate_corr
-     - with the output stalled at most R cycles in a row, a held input waits at most R + 1
-       cycles for its handshake, a pixel leaves at most 3R + 6 cycles after its handshake, and
-       pixels leave in order
+     - with the output stalled at most R cycles in a row, a held input waits at most 4 cycles
+       for its handshake and a pixel leaves at most 15 cycles after it with pile-up correction
+       off (5 and 19 with it on for every pixel), and pixels leave in order; each bound is
+       reached by a cover task
      - BINS 2, PIXELS_MAX 256, R = 3
      - abc pdr, unbounded
-     - 96
+     - 109 and 145
+   * - ``rate_corr_change`` (``formal/front/long``, outside CI)
+     - pmd_rate_corr
+     - as ``rate_corr_progress``, with the pile-up mode chosen freely for every pixel: an input
+       wait of at most 9 cycles and a latency of at most 21
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - about 2,340 (39 CPU minutes)
    * - ``log_norm_progress``
      - pmd_log_norm with pmd_log_unit
      - as ``rate_corr_progress``, with an input wait of at most 2R + 1 cycles (a view's first
