@@ -503,6 +503,12 @@ FEATURE_DRAWS = {
         "rows": 10,
         "units": ["pmd_neighbour", "pmd_log_norm", "pmd_log_unit", "pmd_badpix", "pmd_ingress"],
     },
+    "pileup": {
+        "seed": "pmd_pileup_1",
+        "first_id": 44,
+        "rows": 10,
+        "units": ["pmd_rate_corr", "pmd_cal_loader", "pmd_cal_sink", "pmd_regs", "pmd_view_seq"],
+    },
 }
 
 
