@@ -854,7 +854,7 @@ def run_proof(build, row):
 # _mutant, and one SymbiYosys file named after the row. Its control row, a fault in the same file
 # that a test kills, must not be proved by the same miter, so that a harness that proves anything
 # is caught.
-MITER_CONTROLS = {"M01": "M18", "M21": "M06", "M41": "M28"}
+MITER_CONTROLS = {"M01": "M18", "M21": "M06", "M41": "M28", "M52": "M46"}
 
 # Where the mutated unit is proved inside the unit that instantiates it, the runner also writes a
 # copy of that parent, renamed with the suffix _mutant, that instantiates the mutated unit.
