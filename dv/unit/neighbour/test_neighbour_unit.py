@@ -28,6 +28,7 @@ class Build:
         self.pixels_max = int(dut.pixels_max_o.value)
         self.lanes = int(dut.lanes_o.value)
         self.params_w = len(dut.params_fill_i) // 2
+        self.mode_w = len(dut.modes_i) // 2
         self.select_w = len(dut.select_fill_i) // 2
         assert self.seq_mod == 2 * self.lanes, "tag.seq must count modulo 2 * LANES"
         dut._log.info("BINS %d ROW_MAX %d PIXELS_MAX %d LANES %d", self.bins, self.row_max,
@@ -308,7 +309,7 @@ class Bench:
 
     def drive_records(self):
         dut = self.dut
-        dut.modes_i.value = self.modes[0] | (self.modes[1] << 1)
+        dut.modes_i.value = self.modes[0] | (self.modes[1] << self.build.mode_w)
         dut.select_bad_i.value = self.select_bad[0] | (self.select_bad[1] << 1)
         dut.params_fill_i.value = self.params_fill[0] | (self.params_fill[1] << self.build.params_w)
         dut.select_fill_i.value = self.select_fill[0] | (self.select_fill[1] << self.build.select_w)
