@@ -484,7 +484,9 @@ def draw_rows(rows, wanted, source, units=None):
 def command_draw(arguments):
     rows = read_table()
     source = random_source(pathlib.Path(arguments.build), arguments.seed)
-    wanted = {kind: PER_CLASS - sum(1 for row in rows if row["class"] == kind)
+    features = set().union(*(feature_ids(feature) for feature in FEATURE_DRAWS.values()))
+    first = [row for row in rows if row_number(row) not in features]
+    wanted = {kind: PER_CLASS - sum(1 for row in first if row["class"] == kind)
               for kind in ("control", "data")}
     added = draw_rows(rows, wanted, source)
     write_table(rows + added)
@@ -495,7 +497,8 @@ def command_draw(arguments):
 # A feature that adds or changes units adds rows of its own to the table, drawn from those units
 # with the line rules and operators above, half in each class. Its rows are numbered from
 # first_id, so that a second run of the same draw adds nothing. A row of the draw that leaves the
-# table is replaced by a run with the next seed, as for the first draw.
+# table is replaced by a run with the next seed, as for the first draw, and the id of the new row
+# goes into the feature's replacements. Every row outside these ids belongs to the first draw.
 FEATURE_DRAWS = {
     "charge_sharing": {
         "seed": "pmd_charge_sharing_1",
@@ -512,14 +515,23 @@ FEATURE_DRAWS = {
 }
 
 
+def row_number(row):
+    return int(row["id"][1:])
+
+
+def feature_ids(feature):
+    first = feature["first_id"]
+    return set(range(first, first + feature["rows"])) | set(feature.get("replacements", []))
+
+
 def command_draw_feature(arguments):
     feature = FEATURE_DRAWS[arguments.feature]
     rows = read_table()
     units = set(feature["units"])
-    own = [row for row in rows if int(row["id"][1:]) >= feature["first_id"]
-           and f"pmd_{row['unit']}" in units]
-    later = [row for row in rows if int(row["id"][1:]) >= feature["first_id"] and row not in own]
-    if later and len(own) < feature["rows"]:
+    ids = feature_ids(feature)
+    own = [row for row in rows if row_number(row) in ids]
+    later = [row for row in rows if row_number(row) >= feature["first_id"] and row not in own]
+    if later and not own:
         raise SystemExit(f"rows {' '.join(row['id'] for row in later)} follow the first id of "
                          f"{arguments.feature}, so its draw cannot be completed in place")
     half = feature["rows"] // 2
@@ -535,6 +547,9 @@ def command_draw_feature(arguments):
     write_table(rows + added)
     print(f"{arguments.feature}: {len(added)} rows added with the seed {seed}, "
           f"{len(own) + len(added)} of {feature['rows']} drawn")
+    outside = [row["id"] for row in added if row_number(row) not in ids]
+    if outside:
+        print(f"add {' '.join(outside)} to the replacements of {arguments.feature}")
 
 
 # RUN
@@ -854,7 +869,7 @@ def run_proof(build, row):
 # _mutant, and one SymbiYosys file named after the row. Its control row, a fault in the same file
 # that a test kills, must not be proved by the same miter, so that a harness that proves anything
 # is caught.
-MITER_CONTROLS = {"M01": "M18", "M21": "M06", "M41": "M28", "M52": "M46"}
+MITER_CONTROLS = {"M01": "M18", "M41": "M28", "M52": "M46"}
 
 # Where the mutated unit is proved inside the unit that instantiates it, the runner also writes a
 # copy of that parent, renamed with the suffix _mutant, that instantiates the mutated unit.
