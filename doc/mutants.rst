@@ -55,21 +55,39 @@ before any of them runs. The features, their units, seeds and first ids are list
 rows that are still missing, so a second run adds nothing. The rules of the first draw hold for
 these rows as well: a row leaves the table only when it does not build or its line is gone, its
 replacement is drawn with the next seed (``--seed``), and at most two rows of the whole table
-are waived.
+are waived. The id of a feature's replacement row goes into the ``replacements`` of its entry.
+Every row outside the ids of the features belongs to the first draw, so the first draw can
+replace one of its own rows after a feature has drawn.
 
 Charge-sharing compensation drew M34 to M43 with the seed ``pmd_charge_sharing_1`` from
 ``pmd_neighbour``, ``pmd_log_norm``, ``pmd_log_unit``, ``pmd_badpix`` and ``pmd_ingress``, the
-units that it added or changed. A later feature adds its entry to ``FEATURE_DRAWS`` with its own
-seed and the next free id, and draws in the same way.
+units that it added or changed. Pile-up correction drew M44 to M53 with the seed
+``pmd_pileup_1`` from ``pmd_rate_corr``, ``pmd_cal_loader``, ``pmd_cal_sink``, ``pmd_regs`` and
+``pmd_view_seq``, the units that it changed. A later feature adds its entry to ``FEATURE_DRAWS``
+with its own seed and the next free id, and draws in the same way.
+
+The map of unit tests was kept for the pile-up rows. The rate corrector's rows run
+``unit.rate_corr`` and the loader's and sink's rows run ``unit.cal_loader``, both of which test
+pile-up correction. The rows of ``pmd_regs`` and ``pmd_view_seq`` run ``top.flux_normalization``
+and ``top.malformed_views``, which leave pile-up correction off. None of the four lines drawn in
+those units (the interrupt output, PRDATA, the drained check of the shadow epoch and the
+in-flight count) belongs to pile-up correction.
 
 Results
 -------
 
-``make mutants MUTANTS_JOBS=3`` ran all 40 rows in 743 seconds with three runs at a time, on 8
-cores shared with other jobs (a load average of 9 to 17), and gave every row the outcome in the
-table below. The miters of M41 and M21 took 239 and 228 seconds of it. Before the rows of
-charge-sharing compensation, the 30 rows took 124 seconds on 8 cores with six runs at a time and
-521 seconds with two.
+``make mutants MUTANTS_JOBS=3`` ran all 50 rows in 928 seconds with three runs at a time, on 8
+cores shared with other jobs (a one-minute load average of 9 to 10 when sampled), and gave every
+row the outcome in the table below. The longest rows were M48 (345 seconds, until the
+testbench's watchdog of ``unit.rate_corr`` fired) and the miter of M41 (248 seconds). The miter
+of M52 took 8 seconds. Before the rows of pile-up correction, the 40 rows took 743 seconds with
+three runs at a time, and before those of charge-sharing compensation, the 30 rows took 124
+seconds with six runs at a time and 521 seconds with two.
+
+The first run of all rows after pile-up correction failed. M06 and M21 had lost their lines, and
+``unit.neighbour`` failed on the unchanged copy, because its testbench still packed the modes of
+the two epochs one bit apart after MODES grew to two bits. M36 and M40 were therefore not
+judged. With the testbench fixed and the two rows replaced, the run above passed.
 
 .. list-table::
    :header-rows: 1
@@ -115,13 +133,6 @@ charge-sharing compensation, the 30 rows took 124 seconds on 8 cores with six ru
      - ``valid_q <= valid_q | range_q;``
      - ``valid_q <= valid_q & range_q;``
      - unit.cal_loader
-     - killed
-   * - M06
-     - rate_corr
-     - 200
-     - ``load_first_bin = 1'b0;``
-     - ``load_first_bin = 1'b1;``
-     - unit.rate_corr
      - killed
    * - M07
      - view_seq
@@ -214,13 +225,6 @@ charge-sharing compensation, the 30 rows took 124 seconds on 8 cores with six ru
      - ``words >> 1, width``
      - unit.ram_wrappers.macros
      - killed
-   * - M21
-     - rate_corr
-     - 199
-     - ``load_bin       = '0;``
-     - ``load_bin       = '1;``
-     - miter
-     - equivalent
    * - M22
      - cal_fetch
      - 63
@@ -361,16 +365,102 @@ charge-sharing compensation, the 30 rows took 124 seconds on 8 cores with six ru
      - ``x = '1;``
      - unit.log_norm
      - killed
+   * - M44
+     - cal_loader
+     - 323
+     - ``state_q == S_CHECK``
+     - ``state_q != S_CHECK``
+     - unit.cal_loader
+     - killed
+   * - M45
+     - regs
+     - 454
+     - ``|(irq_status_next & irq_enable_next)``
+     - ``&(irq_status_next & irq_enable_next)``
+     - top.flux_normalization
+     - killed
+   * - M46
+     - cal_sink
+     - 93
+     - ``end else if (beat_i) begin``
+     - ``end else if (!(beat_i)) begin``
+     - unit.cal_loader
+     - killed
+   * - M47
+     - view_seq
+     - 92
+     - ``in_flight_q[shadow] == '0``
+     - ``in_flight_q[shadow] != '0``
+     - top.malformed_views
+     - killed
+   * - M48
+     - rate_corr
+     - 260
+     - ``assign target = !newest_q;``
+     - ``assign target = newest_q;``
+     - unit.rate_corr
+     - killed
+   * - M49
+     - regs
+     - 338
+     - ``(first && !pwrite_i)``
+     - ``(first || !pwrite_i)``
+     - top.flux_normalization
+     - killed
+   * - M50
+     - rate_corr
+     - 559
+     - ``{1'b0, operand_b_q}``
+     - ``{1'b1, operand_b_q}``
+     - unit.rate_corr
+     - killed
+   * - M51
+     - cal_loader
+     - 103
+     - ``result = '0;``
+     - ``result = '1;``
+     - unit.cal_loader
+     - killed
+   * - M52
+     - cal_sink
+     - 141
+     - ``copy  = 1'b0;``
+     - ``copy  = 1'b1;``
+     - miter
+     - equivalent
+   * - M53
+     - view_seq
+     - 164
+     - ``in_flight_q[e] + 1'b1``
+     - ``in_flight_q[e] + 1'b0``
+     - top.malformed_views
+     - killed
+   * - M54
+     - regs
+     - 446
+     - ``? merged[IRQ_W-1:0] : irq_enable_q``
+     - ``? irq_enable_q : merged[IRQ_W-1:0]``
+     - top.flux_normalization
+     - killed
+   * - M55
+     - cal_loader
+     - 86
+     - ``result = result + (value << i);``
+     - ``result = result - (value << i);``
+     - unit.cal_loader
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
 
-Of the first 30 rows, 23 were killed by their first test and 3 by a test added for them, 3 were
-proved equivalent (M12 by eqy, M01 and M21 by a miter), 1 is waived and none survives. Of the ten
+Of the first 30 rows, 24 were killed by their first test and 3 by a test added for them, 2 were
+proved equivalent (M12 by eqy and M01 by a miter), 1 is waived and none survives. Of the ten
 rows of charge-sharing compensation, 9 were killed by their first test and M41 was proved
-equivalent by a miter, so the table holds 40 rows with 1 waived. The first of those kills came
-from every test of the row's unit, ``test_charge_sharing`` of ``unit.log_norm`` and the release
-checks of ``unit.neighbour`` included. Three rows left the table:
+equivalent by a miter. The first of those kills came from every test of the row's unit,
+``test_charge_sharing`` of ``unit.log_norm`` and the release checks of ``unit.neighbour``
+included. Of the ten rows of pile-up correction, 9 were killed by their first test and M52 was
+proved equivalent by a miter. The table holds 50 rows, 45 killed, 4 proved equivalent and 1
+waived. Five rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -382,6 +472,13 @@ checks of ``unit.neighbour`` included. Three rows left the table:
   ``(step < STEP_FIRST_BIN) ?``). Its line is gone since the log stage schedules the
   charge-sharing products. M33 was drawn in its place with the seed ``pmd_mutants_3``, after the
   neighbour unit joined the script's map of unit tests.
+* M06 (rate_corr, line 200, ``load_first_bin = 1'b0;`` to ``load_first_bin = 1'b1;``) and M21
+  (rate_corr, line 199, ``load_bin = '0;`` to ``load_bin = '1;``). Their lines are gone since
+  pile-up correction rewrote the rate corrector's schedule. M21 had survived unit.rate_corr and
+  was proved equivalent by a miter at BINS 4 and 6, and M06 was the control of that miter. The
+  miter left the tree with its row. M54 and M55 were drawn in their place with the seed
+  ``pmd_mutants_4``, which the first draw's count of rows outside the feature draws made
+  possible.
 
 Survivors
 ---------
@@ -406,14 +503,6 @@ Survivors
   attempt a proof. At the level of ``pmd_cal_loader`` the mutant is not equivalent, because
   ``degree_i`` is a free input there and a degree of 0 would read the default. The rule that
   keeps 0 out lies in the register block, so a proof would need the whole top level.
-* M21 survived unit.rate_corr. The bin index chosen in a T1, T2 or idle slot is not used,
-  because T1 and T2 replace the count operand and only bin products are written. eqy with the
-  multiplier pipeline left unmatched did not prove it, because a stall can hold the pipeline
-  registers indefinitely, so induction over a partition does not close. The miter of
-  ``formal/mutants/m21/`` proves the mutated ``pmd_rate_corr`` equal to the original at BINS 4
-  (the default build) and BINS 6. Its correspondence lets the bin index and the starved flag it
-  picks differ unless their stage holds a bin product.
-
 * M41 survived unit.log_unit. The default exponent is taken only by a zero input, so the mutant
   gives a zero input the exponent 31 and a large log value where the original gives 0. The log
   stage reads no log value of a zero input, because FLUX_REF is never 0, the flux operand is
@@ -425,6 +514,18 @@ Survivors
   bin of count 0 starved, which the register block and the count-rate correction provide. Its
   correspondence leaves the exponent and the log values behind it free while their stage holds
   an invalid slot, a product or a starved bin.
+* M52 survived unit.cal_loader. The line is the default of the copy bit on the table write bus,
+  and every table with two copies (RATE, AIR, BAD, MAP and PILEUP) sets its own copy bit, so the
+  mutant changes only the copy bit of a COEF write. The coefficient store takes a COEF write by
+  its address and data, and the loader's testbench does not compare that bit because a COEF
+  write has no copy. eqy cannot elaborate ``pmd_cal_sink`` on its own (its write type defaults
+  to ``logic``), and the sink is not equivalent at its outputs in any case. The miter of
+  ``formal/mutants/m52/`` proves the mutated sink equal to the original at BINS 2, 4 and 6 on
+  every output except the copy bit of a write to a table without copies, which it leaves free.
+  The rest of the argument was read from the RTL, not proved. Every reader of the copy bit
+  gates it with its own table: the MAP write of ``pmd_coef_store``, the AIR write of
+  ``pmd_log_norm``, the BAD RAM write of ``pmd_neighbour`` and the RATE and PILEUP RAM writes of
+  ``pmd_rate_corr``. The other readers are assertions, and they exclude COEF writes.
 
 Miter proofs
 ------------
@@ -433,7 +534,8 @@ Where eqy cannot close a proof, the row is proved with a miter of our own, and t
 in for eqy. The runner builds a copy of ``rtl/`` with the fault applied to the row's file and
 the module renamed with the suffix ``_mutant``. The harness in ``formal/mutants/<id>/`` holds the
 original as ``gold`` and the copy as ``mutant``, drives both from the same free inputs and the
-same reset, and asserts every output equal.
+same reset, and asserts every output equal. The M52 miter is the one exception, as its survivor
+entry says.
 
 Where the mutated unit can only be proved inside its parent (M41 in ``pmd_log_norm``), the runner
 also writes a copy of the parent, renamed with the suffix ``_mutant``, that instantiates the
@@ -447,21 +549,17 @@ states. That covers every start state they share, with the reset left free.
 
 SymbiYosys proves each miter by k-induction with depth 1 (the ``smtbmc`` engine with Bitwuzla).
 This is an unbounded proof, not a bounded check. Each register pair is an assertion of its own,
-because a single conjunction kept the solver from using the equalities and the multiplier
-comparison did not finish in ten minutes. The M41 miter maps the log table, a ROM, to logic
+because a single conjunction kept the solver from using the equalities. The M41 miter maps the log table, a ROM, to logic
 before the proof, because the words of a ROM are free state in the induction step and the two
 copies could then read different table values.
 
 Each miter also runs against a control row, which is a fault in the same file that a test kills
-(M18 for M01, M06 for M21 and M28 for M41). The control must not be proved, so that a harness
+(M18 for M01, M28 for M41 and M46 for M52). The control must not be proved, so that a harness
 that proves anything is caught. Every control ends with a failed induction step (status UNKNOWN),
 not with a trace from reset, so the control shows only that the harness does not prove a killed
-fault.
-
-The M21 miter does not cover BINS 2. There the slot after T2 is idle, so its count operand
-differs as well, and the induction step fails with the correspondence as written. A proof at
-BINS 2 would need that operand and the product to be free in idle slots, together with
-invariants that tie the gain stages to the schedule.
+fault. The M52 harness was also run once by hand with the copy bit compared on every write, and
+the mutant then gave UNKNOWN at all three builds, so the freed bit is exactly what the proof
+needs.
 
 The M41 miter runs at PIXELS_MAX 64, because its correspondence names every word of both air
 tables, and the air table is the only part of the log stage whose size follows PIXELS_MAX. It
