@@ -5,7 +5,9 @@ module pmd_cover
     parameter pmd_cfg_t    CFG          = PMD_CFG_DEFAULT,
     parameter int unsigned OUT_DATA_W   = out_data_width(CFG),
     parameter int unsigned REQUESTS_W   = CFG.LANES,
-    parameter int unsigned LOAD_ERROR_W = 4
+    parameter int unsigned LOAD_ERROR_W = 4,
+    parameter int unsigned SPILL_W      = COUNT_W + 1,  // widths of the rate corrector
+    parameter int unsigned PILED_W      = COUNT_W + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,7 +73,29 @@ module pmd_cover
     input logic              log_issue_i,
     input logic [       2:0] log_issue_kind_i,
     input logic [GAIN_W-1:0] log_issue_gain_i,
-    input logic [DIFF_W-1:0] log_issue_factor_i
+    input logic [DIFF_W-1:0] log_issue_factor_i,
+
+    // pile-up correction in the rate corrector
+    input logic               rate_stall_i,
+    input logic [        2:0] rate_load_kind_i,
+    input logic               rate_load_pileup_i,
+    input logic [PILED_W-1:0] rate_piled_i,
+    input logic               rate_raw_saturated_i,
+    input logic               rate_raw_starved_i,
+    input logic [        2:0] rate_product_kind_i,
+    input logic [SPILL_W-1:0] rate_spill_i,
+    input logic               rate_handshake_i,
+    input logic               rate_in_pileup_i,
+    input logic               rate_newest_pileup_i,
+    input logic               rate_in_release_i,
+    input logic               pileup_with_charge_sharing_i,
+
+    // table writes and loaded bits
+    input logic                   table_write_valid_i,
+    input logic [            2:0] table_write_id_i,
+    input logic                   table_write_copy_i,
+    input logic                   load_busy_i,
+    input pmd_select_t [1:0]      loaded_i
 );
 
   localparam int unsigned LANES = CFG.LANES;
@@ -81,10 +105,13 @@ module pmd_cover
   localparam int unsigned PIXEL_FLAGS = 7;
   localparam int unsigned SUMMARY_BITS = 7;
   localparam int unsigned SUMMARY_BASE = VIEW_W + 16;
-  localparam int unsigned LOAD_ERRORS = 11;
+  localparam int unsigned LOAD_ERRORS = 12;
   localparam int unsigned STALL_W = 8;
   localparam logic [2:0] SLOT_EDGE = 3'd3;
   localparam logic [2:0] SLOT_CORNER = 3'd4;
+  localparam logic [2:0] RATE_OP_SPILL = 3'd4;
+  localparam logic [2:0] RATE_OP_BIN = 3'd5;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   logic pixel_out;
   logic trailer_out;
@@ -230,6 +257,82 @@ module pmd_cover
       log_issue_i && log_issue_kind_i == SLOT_CORNER && log_issue_gain_i[GAIN_W-1] &&
       log_issue_factor_i != '0);
 
+  // PILE-UP CORRECTION
+  logic bin_pileup;
+  logic spill_write;
+  logic piled_negative;
+  logic piled_above;
+
+  assign bin_pileup = !rate_stall_i && rate_load_kind_i == RATE_OP_BIN && rate_load_pileup_i;
+  assign spill_write = !rate_stall_i && rate_product_kind_i == RATE_OP_SPILL;
+  assign piled_negative = rate_piled_i[PILED_W-1];
+  assign piled_above = !piled_negative && rate_piled_i > PILED_W'(COUNT_MAX);
+
+  pileup_clamp_top :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_pileup && piled_above);
+
+  pileup_clamp_top_sets_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_pileup && piled_above && !rate_raw_saturated_i);
+
+  pileup_clamp_bottom :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_pileup && piled_negative);
+
+  pileup_clamp_bottom_sets_starved :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_pileup && piled_negative && !rate_raw_starved_i);
+
+  pileup_spill_positive :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      spill_write && !rate_spill_i[SPILL_W-1] && rate_spill_i != '0);
+
+  pileup_spill_negative :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      spill_write && rate_spill_i[SPILL_W-1]);
+
+  // Index 1 is a pixel with pile-up on behind one with it off, index 0 the reverse.
+  for (genvar mode = 0; mode < 2; mode++) begin : g_pileup_switch
+    mode_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        rate_handshake_i && rate_in_pileup_i == 1'(mode) && rate_newest_pileup_i != 1'(mode));
+
+    mode_switch_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        rate_handshake_i && rate_in_pileup_i == 1'(mode) && rate_newest_pileup_i != 1'(mode) &&
+        !rate_in_release_i);
+  end
+
+  pileup_with_charge_sharing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pileup_with_charge_sharing_i);
+
+  // PILEUP TABLE
+  for (genvar copy = 0; copy < 2; copy++) begin : g_pileup_copy
+    pileup_write :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        table_write_valid_i && table_write_id_i == TABLE_PILEUP && table_write_copy_i == 1'(copy));
+  end
+
+  // The loaded bits are taken while no list runs, so that a bit that a list cleared and left
+  // clear shows at its error.
+  pmd_select_t [1:0] loaded_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_before_q <= '0;
+    end else if (!load_busy_i) begin
+      loaded_before_q <= loaded_i;
+    end
+  end
+
+  loaded_cleared_by_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      load_error_i && (loaded_before_q & ~loaded_i) != '0);
+
+  pileup_loaded_cleared_by_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      load_error_i && (loaded_before_q[0].pileup && !loaded_i[0].pileup ||
+                       loaded_before_q[1].pileup && !loaded_i[1].pileup));
+
 endmodule
 
 bind pmd_top pmd_cover #(
@@ -238,53 +341,72 @@ bind pmd_top pmd_cover #(
     .REQUESTS_W  ($bits(coef_request)),
     .LOAD_ERROR_W($bits(load_error_code))
 ) u_cover (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_axis_tvalid_i   (s_axis_tvalid),
-    .s_axis_tuser_i    (s_axis_tuser),
-    .s_axis_tready_i   (s_axis_tready),
-    .m_axis_tdata_i    (m_axis_tdata),
-    .m_axis_tlast_i    (m_axis_tlast),
-    .m_axis_tvalid_i   (m_axis_tvalid),
-    .m_axis_tready_i   (m_axis_tready),
-    .pad_start_i       (u_ingress.pad_start),
-    .pad_emit_i        (u_ingress.pad_emit),
-    .cut_take_i        (u_ingress.cut_take),
-    .orphan_take_i     (u_ingress.orphan_take),
-    .header_accept_i   (u_ingress.header_accept),
-    .gap_i             (u_ingress.gap),
-    .idle_fire_i       (u_ingress.idle_fire),
-    .flux_wait_i       (u_ingress.flux_wait_q),
-    .flux_abort_i      (u_ingress.flux_abort),
-    .commit_i          (u_view_seq.commit),
-    .view_active_i     (view_active),
-    .hold_header_i     (hold_header),
-    .hold_granted_i    (hold_granted),
-    .load_error_i      (load_error),
-    .load_error_code_i (load_error_code),
-    .phase_i           (phase),
-    .issue_i           (issue),
-    .coef_request_i    (coef_request),
-    .look_valid_i      (u_neighbour.look_valid_q),
-    .look_correct_i    (u_neighbour.look_correct),
-    .look_emit_i       (u_neighbour.look_emit),
-    .look_window_i     (u_neighbour.look_window),
-    .look_view_last_i  (u_neighbour.look_q.tag.view_last),
-    .input_issue_i     (u_neighbour.input_issue),
-    .flush_issue_i     (u_neighbour.flush_issue),
-    .flush_emit_i      (u_neighbour.flush_emit),
-    .flush_pending_i   (u_neighbour.flush_pending_q),
-    .flush_last_i      (u_neighbour.flush_last_q),
-    .entry_free_i      (u_neighbour.entry_free),
-    .held_i            (u_neighbour.held_q != '0),
-    .window_shift_i    (u_neighbour.window_shift),
-    .step_read_middle_i(u_neighbour.step_q.read_middle),
-    .window_emit_i     (u_neighbour.window_emit_q),
-    .centre_replaced_i (u_neighbour.centre_replaced),
-    .right_bad_i       (u_neighbour.right_payload_q.bad),
-    .right_padded_i    (u_neighbour.right_payload_q.flags[FLAG_PADDED]),
-    .log_issue_i       (u_log_norm.advance && u_log_norm.issue),
-    .log_issue_kind_i  (u_log_norm.issue_kind),
-    .log_issue_gain_i  (u_log_norm.issue_gain),
-    .log_issue_factor_i(u_log_norm.issue_factor)
+    .clk_i                       (clk_i),
+    .rst_ni                      (rst_n),
+    .s_axis_tvalid_i             (s_axis_tvalid),
+    .s_axis_tuser_i              (s_axis_tuser),
+    .s_axis_tready_i             (s_axis_tready),
+    .m_axis_tdata_i              (m_axis_tdata),
+    .m_axis_tlast_i              (m_axis_tlast),
+    .m_axis_tvalid_i             (m_axis_tvalid),
+    .m_axis_tready_i             (m_axis_tready),
+    .pad_start_i                 (u_ingress.pad_start),
+    .pad_emit_i                  (u_ingress.pad_emit),
+    .cut_take_i                  (u_ingress.cut_take),
+    .orphan_take_i               (u_ingress.orphan_take),
+    .header_accept_i             (u_ingress.header_accept),
+    .gap_i                       (u_ingress.gap),
+    .idle_fire_i                 (u_ingress.idle_fire),
+    .flux_wait_i                 (u_ingress.flux_wait_q),
+    .flux_abort_i                (u_ingress.flux_abort),
+    .commit_i                    (u_view_seq.commit),
+    .view_active_i               (view_active),
+    .hold_header_i               (hold_header),
+    .hold_granted_i              (hold_granted),
+    .load_error_i                (load_error),
+    .load_error_code_i           (load_error_code),
+    .phase_i                     (phase),
+    .issue_i                     (issue),
+    .coef_request_i              (coef_request),
+    .look_valid_i                (u_neighbour.look_valid_q),
+    .look_correct_i              (u_neighbour.look_correct),
+    .look_emit_i                 (u_neighbour.look_emit),
+    .look_window_i               (u_neighbour.look_window),
+    .look_view_last_i            (u_neighbour.look_q.tag.view_last),
+    .input_issue_i               (u_neighbour.input_issue),
+    .flush_issue_i               (u_neighbour.flush_issue),
+    .flush_emit_i                (u_neighbour.flush_emit),
+    .flush_pending_i             (u_neighbour.flush_pending_q),
+    .flush_last_i                (u_neighbour.flush_last_q),
+    .entry_free_i                (u_neighbour.entry_free),
+    .held_i                      (u_neighbour.held_q != '0),
+    .window_shift_i              (u_neighbour.window_shift),
+    .step_read_middle_i          (u_neighbour.step_q.read_middle),
+    .window_emit_i               (u_neighbour.window_emit_q),
+    .centre_replaced_i           (u_neighbour.centre_replaced),
+    .right_bad_i                 (u_neighbour.right_payload_q.bad),
+    .right_padded_i              (u_neighbour.right_payload_q.flags[FLAG_PADDED]),
+    .log_issue_i                 (u_log_norm.advance && u_log_norm.issue),
+    .log_issue_kind_i            (u_log_norm.issue_kind),
+    .log_issue_gain_i            (u_log_norm.issue_gain),
+    .log_issue_factor_i          (u_log_norm.issue_factor),
+    .rate_stall_i                (u_rate_corr.stall),
+    .rate_load_kind_i            (u_rate_corr.load_op.kind),
+    .rate_load_pileup_i          (u_rate_corr.load_pileup),
+    .rate_piled_i                (u_rate_corr.piled),
+    .rate_raw_saturated_i        (u_rate_corr.saturated_q[u_rate_corr.load_context]),
+    .rate_raw_starved_i          (u_rate_corr.starved_raw_q[u_rate_corr.load_context] != '0),
+    .rate_product_kind_i         (u_rate_corr.product_kind_q),
+    .rate_spill_i                (u_rate_corr.post_spill),
+    .rate_handshake_i            (u_rate_corr.handshake),
+    .rate_in_pileup_i            (u_rate_corr.in_pileup),
+    .rate_newest_pileup_i        (u_rate_corr.pileup_now),
+    .rate_in_release_i           (u_rate_corr.in_release),
+    .pileup_with_charge_sharing_i(u_neighbour.input_issue &&
+                                  params[u_neighbour.look_q.tag.epoch].modes[MODE_PILEUP]),
+    .table_write_valid_i         (table_write_valid),
+    .table_write_id_i            (table_write.table_id),
+    .table_write_copy_i          (table_write.copy),
+    .load_busy_i                 (load_busy),
+    .loaded_i                    (loaded)
 );
