@@ -4,6 +4,9 @@ PILEUP_TESTS := alone with_charge_sharing spill_clamps mode_toggle_backpressure 
   refused_list loaded_copies accuracy
 $(foreach test,$(PILEUP_TESTS),$(eval $(call top_test,pileup.$(test),default,test_pileup,test_$(test),)))
 
+# Below four bins a pixel that turns pile-up off also waits for the pixel before it.
+$(eval $(call top_test,pileup.bins2.mode_toggle_backpressure,bins2,test_pileup,test_mode_toggle_backpressure,))
+
 # Both modes on. At BINS 6 the runs take degree 2, where the front end and not the lanes sets the rate.
 $(eval $(call top_test,throughput.pileup,default,test_pileup,test_throughput,))
 $(eval $(call top_test,throughput.pileup.bins2,bins2,test_pileup,test_throughput,))
