@@ -29,10 +29,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # The core is given by its corners, because the macro columns need a known height. 282.96 um
 # holds eight register files a column, and the width sets the channels between the columns
-# (7.776 um here). The cells fill only the channels and the free part of the last column, so
+# (8.640 um here). The cells fill only the channels and the free part of the last column, so
 # the target density is well above the platform's.
-export DIE_AREA = 0 0 196.452 285.12
-export CORE_AREA = 1.08 1.08 195.372 284.04
+export DIE_AREA = 0 0 202.5 285.12
+export CORE_AREA = 1.08 1.08 201.42 284.04
 export PLACE_DENSITY = 0.85
 
 # REPORTS
