@@ -1,7 +1,8 @@
 # MUTANTS
 # One-line faults from dv/mutants.tsv, each applied to its own copy of the tree under
 # $(BUILD)/mutants and run against the test of its row. Rows listed in MUTANTS_HELD stay out of
-# the mutants target until the tests of their unit pass.
+# the mutants target until the tests of their unit pass. The mutants target of CI runs the rows of
+# the first draw, and mutants-full adds the rows that each feature drew, outside CI.
 MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_WALL_LIMIT ?= 600
 MUTANTS_HELD :=
@@ -13,9 +14,15 @@ MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-l
 $(eval $(call sv_unit,mutants.ram_tiling,tb_ram_tiling,dv/unit/ram_tiling/files.f,1,+define+PMD_MACROS))
 $(eval $(call top_test,mutants.third_load,default,test_mutants_extra,test_third_load_under_traffic,))
 
-.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
+MUTANTS_FULL_DIR := $(BUILD)/mutants-full
+
+.PHONY: mutants mutants-full $(addprefix mutant-,$(MUTANT_IDS))
 mutants:
-	@$(MUTANTS_RUN) --jobs $(MUTANTS_JOBS) $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
+	@$(MUTANTS_RUN) --jobs $(MUTANTS_JOBS) --first-draw $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
+
+mutants-full:
+	@$(PYTHON) scripts/mutants.py run --build $(MUTANTS_FULL_DIR) --wall-limit $(MUTANTS_WALL_LIMIT) \
+	  --known dv/known_issues.txt --jobs $(MUTANTS_JOBS) $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	@$(MUTANTS_RUN) --jobs 2 $*

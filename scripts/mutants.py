@@ -740,6 +740,9 @@ def command_run(arguments):
             raise SystemExit(f"no such rows: {' '.join(sorted(missing))}")
     else:
         selected = [row for row in rows if row["id"] not in held]
+    if arguments.first_draw:
+        features = set().union(*(feature_ids(feature) for feature in FEATURE_DRAWS.values()))
+        selected = [row for row in selected if row_number(row) not in features]
     started = time.monotonic()
 
     # every test once on the unchanged copy, so that a failing test is never taken for a kill
@@ -967,6 +970,7 @@ def main():
     run.add_argument("--wall-limit", type=int, default=900)
     run.add_argument("--hold", nargs="*", help="rows kept out of the run")
     run.add_argument("--no-baseline", action="store_true")
+    run.add_argument("--first-draw", action="store_true", help="only the rows of the first draw")
     run.add_argument("--known", help="known-issue list; a survivor listed as mutants.ID fails no run")
     run.set_defaults(function=command_run)
     arguments = parser.parse_args()
