@@ -372,6 +372,25 @@ store's 1,950 flops (864 um2 in a build of their own) are gone, and the read sel
 references and the group map, which now choose among twice as many macros, take part of that back.
 The estimate meets the clock, and the latest path is the lane multiply, not a memory read.
 
+With pile-up correction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Pile-up correction adds the PILEUP table (two ``fakeregfile_128x64``, 550 um2) and about 630 um2
+of logic and flops to the rate corrector. The current text, flat build:
+
+=================================== ==================== ========================
+Figure                              Value                Measured by
+=================================== ==================== ========================
+Worst slack (layout estimate)       +11 ps (met)         ``make synth``
+Cells                               61,617               ``make synth``
+Total area                          38,972 um2           ``make synth``
+Standard-cell area                  8,693 um2            ``make synth``
+Macro area                          30,279 um2           ``make synth``
+Flops                               13,714               ``make synth``
+=================================== ==================== ========================
+
+The macros are 108 ``fakeregfile_128x64``, six ``fakeram7_64x28`` and two ``fakeram_64x20``.
+
 Units
 -----
 
@@ -869,8 +888,39 @@ The margins are thin. BC hold meets by 0.7 ps on a coefficient-bank read address
 by 31.5 ps on the log unit's multiply. The run of the same netlist at 8.640 um channels met them
 by 12.2 ps and 256.9 ps, so a larger netlist may need that core back.
 
-``make gatesim``, ``make xreset`` and ``make equivalence`` have not been run on the current text,
-and the items under "Not run, or not judged" above hold for this layout as well.
+The items under "Not run, or not judged" above hold for this layout as well.
+
+With pile-up correction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The two PILEUP register files join the shared macro column, which then holds four register
+files. At 7.776 um channels the rows had no room left for hold buffers, and global route ended at
+-3,257 ps WC setup with hold unrepaired. 8.208 um channels still missed by 1,098 ps at global
+route. The core is therefore 200.3 x 283.0 um with 8.640 um channels and a density of 0.85, as in
+the passing run of the table above. ``make pnr`` of the current text (61,617 cells):
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              +141.4 ps     +179.3 ps     ``make pnr``
+WC hold slack               +1.6 ps       +57.4 ps      ``make pnr``
+BC setup slack              +578.3 ps     +601.7 ps     ``make pnr``
+BC hold slack               +4.8 ps       +13.9 ps      ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations           0             0             ``make pnr``
+Core area                   56,688 um2    56,688 um2    ``make pnr``
+Macro area                  30,983 um2    30,983 um2    ``make pnr``
+Standard-cell area          10,430 um2    10,430 um2    ``make pnr``
+Utilization                 73.1%         73.1%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The worst sign-off paths are a lane multiply (WC setup, ``s1_x_q`` to ``s2_value_q``), an
+``m_axi_rdata`` input to the loader's beat register (WC hold) and a coefficient-bank read
+address (BC hold). The core is 6.4% smaller than the 60,584 um2 of the neighbour unit's text.
+``make gatesim``, ``make xreset`` and ``make equivalence`` pass on the same text (see the README).
 
 Register files against RAMs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
