@@ -39,11 +39,13 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-Measured by ``make coverage`` over the 116 top-level test runs of the CI list, at the default build
-and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with charge-sharing compensation.
-``make coverage COVERAGE_LIST=full`` has not been run again since the charge-sharing runs were
-added. Before them, the ten runs of the full list reached no line, branch or cover point that the
-CI list missed.
+Measured by ``make coverage`` over the 131 top-level test runs of the CI list, at the default build
+and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction. The
+report fails on this text, because 17 of the runs stop early at a loader assertion that fails only
+on Verilator (see Differences from the simulator). The figures below count those runs up to
+their stop. ``make coverage COVERAGE_LIST=full`` has not been run again since the charge-sharing
+runs were added. Before them, the ten runs of the full list reached no line, branch or cover point
+that the CI list missed.
 
 .. list-table::
    :header-rows: 1
@@ -70,14 +72,14 @@ CI list missed.
      - 19/19
      - 100.0
    * - rtl/pmd_cal_loader.sv
-     - 246/246
+     - 284/284
      - 100.0
-     - 75/75
+     - 84/84
      - 100.0
    * - rtl/pmd_cal_sink.sv
-     - 59/59
+     - 82/82
      - 100.0
-     - 68/68
+     - 94/94
      - 100.0
    * - rtl/pmd_coef_store.sv
      - 36/36
@@ -110,10 +112,10 @@ CI list missed.
      - 180/182
      - 98.9
    * - rtl/pmd_ingress.sv
-     - 163/163
+     - 185/185
      - 100.0
-     - 60/61
-     - 98.4
+     - 77/78
+     - 98.7
    * - rtl/pmd_log_norm.sv
      - 135/136
      - 99.3
@@ -140,8 +142,8 @@ CI list missed.
      - 35/35
      - 100.0
    * - rtl/pmd_pkg.sv
-     - 14/16
-     - 87.5
+     - 14/14
+     - 100.0
      - 1/1
      - 100.0
    * - rtl/pmd_progress_check.sv
@@ -160,12 +162,12 @@ CI list missed.
      - 8/8
      - 100.0
    * - rtl/pmd_rate_corr.sv
-     - 142/142
+     - 196/196
      - 100.0
-     - 68/68
+     - 99/99
      - 100.0
    * - rtl/pmd_regs.sv
-     - 197/197
+     - 198/198
      - 100.0
      - 45/45
      - 100.0
@@ -185,8 +187,8 @@ CI list missed.
      - 18/18
      - 100.0
    * - rtl/pmd_top.sv
-     - 36/36
-     - 100.0
+     - 38/44
+     - 86.4
      - 20/20
      - 100.0
    * - rtl/pmd_view_seq.sv
@@ -195,20 +197,20 @@ CI list missed.
      - 27/27
      - 100.0
    * - total
-     - 2,342/2,346
-     - 99.8
-     - 1,053/1,057
+     - 2,482/2,490
+     - 99.7
+     - 1,136/1,140
      - 99.6
 
-``make -j3 coverage``, with all five models rebuilt, took 54 minutes on a machine shared with
-other jobs (a load average of about 18 on 8 cores). The time of the CI list under ``.ci/run`` is
-in the README.
+``make -j2 coverage``, with the five models already built, took 2,414 s (40 minutes) while a
+second ``make -j2 coverage`` ran beside it and other jobs loaded the machine (a load average of 15
+to 25 on 8 cores). The time of the CI list under ``.ci/run`` is in the README.
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 319 in the CI list, counting
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 335 in the CI list, counting
 each lane and phase of every build.
 
 .. list-table::
@@ -233,14 +235,20 @@ each lane and phase of every build.
    * - trailer summary bits, ROW_WIDE included
      - 7
      - 7
-   * - loader errors
-     - 11
-     - 11
+   * - loader errors, MODE_TABLE included
+     - 12
+     - 12
    * - charge sharing: a release by the lower-right neighbour and by the flush of a view, the
        next view entering during a flush, an entry stall, a pixel with the mode off behind a
        flush, a bad and a padded neighbour replaced, negative edge and corner gains
      - 9
      - 9
+   * - pile-up: the clamps at the top and at the bottom, each also as the only cause of its
+       flag, spills of each sign, a mode switch each way in the rate corrector with and without
+       a wait, both modes on, a write to each PILEUP copy, and a loaded bit (any table and
+       PILEUP) left clear by an aborted list
+     - 15
+     - 15
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
@@ -255,17 +263,43 @@ point of its own. The entry stall is hit by ``neighbour.truncated_tail``, the tw
 with charge sharing and the charge-sharing soaks, and ROW_WIDE by ``neighbour.row_wide`` and the
 soaks.
 
+The pile-up points watch the rate corrector. A clamp is counted when its bin is loaded into the
+multiplier with pile-up on, and a spill when it is written. A mode switch is a handshake whose pile-
+up mode differs from that of the newest pixel in the stage, and it waits when the pixel before has
+not loaded its last product. A pixel that turns pile-up on behind a pixel that is still running
+waits at BINS 2, 4 and 6. One that turns it off waits only below BINS 4, because from four bins on
+the pixel before reaches its release age by the next handshake, so
+``pileup.bins2.mode_toggle_backpressure`` is the run that hits it. A loaded bit is counted as
+cleared by an aborted list when it was set before the list began and is clear when the list ends
+with an error.
+
+The rare points are hit by few runs:
+
+================================== =============================================================
+point                              runs that hit it
+================================== =============================================================
+switch to pile-up off, with a wait ``pileup.bins2.mode_toggle_backpressure``
+switch to pile-up on, with a wait  both ``mode_toggle_backpressure`` runs, ``soak.pileup`` and
+                                   ``soak.pileup.bins6``
+MODE_TABLE                         ``pileup.refused_list``, ``pileup.loaded_copies`` and
+                                   ``soak.pileup``
+PILEUP loaded bit left clear       ``pileup.loaded_copies`` and ``pileup.reload_under_traffic``
+negative spill                     ``pileup.spill_clamps``, ``pileup.reload_under_traffic`` and
+                                   ``soak.pileup``
+================================== =============================================================
+
 Exclusions
 ----------
 
 Each exclusion is listed in ``dv/coverage_exclusions.txt`` with its reason. There are two kinds:
 
-* constant functions in the package, the CRC, the RAM wrappers, the Horner lane and the loader,
-  which Verilator instruments although they run only while the design elaborates,
+* constant functions in the package, the CRC, the RAM wrappers, the Horner lane, the loader and
+  the rate corrector (its product schedules), which Verilator instruments although they run only
+  while the design elaborates,
 * the default branch of the loader's list state machine, whose state register only takes the
   eleven named states.
 
-The 20 exclusions remove 144 instrumented lines. The report fails if an excluded line is ever
+The 23 exclusions remove 231 instrumented lines. The report fails if an excluded line is ever
 reached.
 
 Missed lines
@@ -282,15 +316,34 @@ The lines and branches still missed by ``make coverage`` are listed in ``uncover
   stays below 2^19 because the rate gain is below 8, so no top-level input reaches it. The unit
   test ``unit.log_norm`` reaches it (``test_charge_sharing``), but the unit tests are not part of
   the figure.
-* package: ``column_width``, a constant function that runs only while the design elaborates and
-  has no exclusion yet (two lines).
+* top level: the body of ``select_of`` (six lines), a function that only the table ownership
+  assertions call. The coverage build counts none of its lines, although the runs make table
+  writes on which those assertions call it.
+
+No line or branch of the rate corrector or the loader is missed. The lines of the rate corrector
+that no run reaches are those of its schedule functions, which are excluded.
 
 Differences from the simulator
 ------------------------------
 
-``top.random_start`` fails on Verilator and is the one run that differs from the simulator. When
-the reset synchronizer's output flop starts low, the flops behind it see no falling reset edge and
-keep their random values until the first clock edge, so the testbench sees ``s_axis_tready`` or
-``m_axis_tvalid`` high in the first cycle. The outcome depends on the seed of the random start
-state (seeds 1, 2 and 4 fail, seed 3 passes), and the coverage run uses seed 7 as the simulator
-run does.
+Two kinds of run differ from the simulator.
+
+``top.random_start`` fails on Verilator. When the reset synchronizer's output flop starts low, the
+flops behind it see no falling reset edge and keep their random values until the first clock
+edge, so the testbench sees ``s_axis_tready`` or ``m_axis_tvalid`` high in the first cycle. The
+outcome depends on the seed of the random start state (seeds 1, 2 and 4 fail, seed 3 passes), and
+the coverage run uses seed 7 as the simulator run does. It is listed in ``dv/known_issues.txt``.
+
+17 runs stop on Verilator at ``a_active_copy_kept`` of the loader, always for PILEUP copy 0
+(``g_loaded[0].g_table[5]``). We traced one of them, ``errors.crc_errors``: it never loads PILEUP,
+so the ``$past(loaded)`` term of that assertion should always be 0, and it stops one cycle after a
+list has set the loaded bit of RATE copy 0. The run passes on the simulator, and a copy of the
+loader whose assertion reads the registered ``loaded_q1`` of its own block in place of
+``$past(loaded)`` passes it on Verilator. The runs are:
+``axi.axi_error_mid_table``, ``errors.crc_errors``, ``errors.lost_at_second_pass``,
+``errors.lost_during_hold``, ``loader.live_after_lost``, ``loader.partner_group_under_traffic``,
+``loader.second_full_load_under_traffic``, ``loader.staging_writes_before_first_read``,
+``protocol.start_merge_at_capture``, ``protocol.start_merge_while_held``,
+``reset.all_ports_mid_traffic``, ``reset.bins2.all_ports_mid_traffic``, ``reset.lanes4.pulses``,
+``soak.default_1``, ``soak.lanes4``, ``soak.neighbour.bins6`` and ``soak.pileup.bins2``. They are
+not listed as known issues, so ``make coverage`` fails until the assertion is changed.
