@@ -857,7 +857,7 @@ module pmd_cal_loader
 
         a_active_copy_kept :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            busy_o && $past(busy_o) && $past(loaded) && active |-> loaded);
+            busy_o && $past(busy_o) && loaded_q1 && active |-> loaded);
       end
     end
   end
