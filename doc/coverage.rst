@@ -40,11 +40,11 @@ Results
 -------
 
 Measured by ``make coverage`` over the 131 top-level test runs of the CI list, at the default build
-and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction. The
-report fails on this text, because 17 of the runs stop early at a loader assertion that fails only
-on Verilator (see Differences from the simulator). The figures below count those runs up to
-their stop. ``make coverage COVERAGE_LIST=full`` has not been run again since the charge-sharing
-runs were added. Before them, the ten runs of the full list reached no line, branch or cover point
+and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction, with the
+loader assertion of Differences from the simulator still in its old form. 17 runs stopped early
+there, and the figures below count them up to their stop. The report of ``make coverage`` on the
+current text is in the README. ``make coverage COVERAGE_LIST=full`` has not been run again since
+the charge-sharing runs were added. Before them, the ten runs of the full list reached no line, branch or cover point
 that the CI list missed.
 
 .. list-table::
@@ -334,16 +334,17 @@ edge, so the testbench sees ``s_axis_tready`` or ``m_axis_tvalid`` high in the f
 outcome depends on the seed of the random start state (seeds 1, 2 and 4 fail, seed 3 passes), and
 the coverage run uses seed 7 as the simulator run does. It is listed in ``dv/known_issues.txt``.
 
-17 runs stop on Verilator at ``a_active_copy_kept`` of the loader, always for PILEUP copy 0
+17 runs stopped on Verilator at ``a_active_copy_kept`` of the loader, always for PILEUP copy 0
 (``g_loaded[0].g_table[5]``). We traced one of them, ``errors.crc_errors``: it never loads PILEUP,
-so the ``$past(loaded)`` term of that assertion should always be 0, and it stops one cycle after a
-list has set the loaded bit of RATE copy 0. The run passes on the simulator, and a copy of the
-loader whose assertion reads the registered ``loaded_q1`` of its own block in place of
-``$past(loaded)`` passes it on Verilator. The runs are:
+so the ``$past(loaded)`` term of that assertion should always be 0, and it stopped one cycle after a
+list had set the loaded bit of RATE copy 0. The run passes on the simulator. The assertion now
+reads the registered ``loaded_q1`` of its own block in place of ``$past(loaded)``, as its
+neighbours do, and a copy of the loader with that change passed every one of the runs on
+Verilator. The runs were:
 ``axi.axi_error_mid_table``, ``errors.crc_errors``, ``errors.lost_at_second_pass``,
 ``errors.lost_during_hold``, ``loader.live_after_lost``, ``loader.partner_group_under_traffic``,
 ``loader.second_full_load_under_traffic``, ``loader.staging_writes_before_first_read``,
 ``protocol.start_merge_at_capture``, ``protocol.start_merge_while_held``,
 ``reset.all_ports_mid_traffic``, ``reset.bins2.all_ports_mid_traffic``, ``reset.lanes4.pulses``,
-``soak.default_1``, ``soak.lanes4``, ``soak.neighbour.bins6`` and ``soak.pileup.bins2``. They are
-not listed as known issues, so ``make coverage`` fails until the assertion is changed.
+``soak.default_1``, ``soak.lanes4``, ``soak.neighbour.bins6`` and ``soak.pileup.bins2``.
+
