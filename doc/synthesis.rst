@@ -120,9 +120,10 @@ Choices
 ~~~~~~~
 
 The choice for every memory of the default build, with the next best kind, both by the cost above.
-The PILEUP table of the rate corrector is listed as its instance will be, a ``pmd_ram_1r1w`` of
-2 x 32 x 2^clog2(BINS - 1) words of 48 bits. It is not yet in the RTL of this text, so the
-figures of ``make synth`` and ``make pnr`` below do not include it.
+The PILEUP table of the rate corrector is a ``pmd_ram_1r1w`` of 2 x 32 x 2^clog2(BINS - 1) words
+of 48 bits. The figures of ``make synth`` and ``make pnr`` under "With the full macro catalogue"
+and its layout were measured before the table was added, and those under "With pile-up
+correction" include it.
 
 ===================== ========== ==== ========================== ========= =========================
 Memory                Words      Port Choice                     Footprint Next best (um2)
