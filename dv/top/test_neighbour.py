@@ -757,6 +757,49 @@ async def test_soak_lanes16(dut):
 
 
 # ACCURACY
+def check_mode_accuracy(tb, calibration, degree, predicted, views, label, mode):
+    """Each pixel beat within 2 LSB of the float64 polynomial on the line integrals x that the model
+    predicted for it. views holds (pixels, flux) for each 256-pixel view sent. Enough pixels must
+    differ from the x of the plain front end, so that the mode was really on."""
+    config = tb.config
+    out_shift = calibration.params()["out_shift"]
+    beats = [tdata for tdata, tlast in tb.output_log if not tlast]
+    infos = [info for info in predicted if info.get("kind") == "pixel"]
+    assert len(beats) == len(infos) == len(views) * 256
+    worst, checked, skipped, deep, moved = 0.0, 0, 0, 0, 0
+    for index, (tdata, info) in enumerate(zip(beats, infos)):
+        p = index % 256
+        pixels, flux = views[index // 256]
+        x = info["x"]
+        plain = cal.pmd_cal.generate.front_end([pixels[p]], calibration.air[p], calibration.rate,
+                                               calibration.rate_shift, flux, calibration.flux_ref)[0]
+        moved += int(list(x) != list(plain))
+        flags = (tdata >> (16 * config.MATERIALS)) & 0xFF
+        if flags & 0x10:  # RANGE: a saturation inside the polynomial voids the bound
+            skipped += 1
+            continue
+        slots = calibration.coefficients[calibration.groups[p]]
+        reference = cal.pmd_cal.material_reference(config, degree, slots, x, out_shift)
+        deep += int(max(x) >= 0x8000)
+        for m in range(config.MATERIALS):
+            value = (tdata >> (16 * m)) & 0xFFFF
+            value -= (value & 0x8000) << 1
+            if abs(reference[m]) > 32767:
+                continue
+            worst = max(worst, abs(value - reference[m]))
+            checked += 1
+    tb.log.info("%s, degree %d: worst material error %.3f LSB over %d outputs (%d pixels with "
+                "x >= 8.0, %d corrected, %d with RANGE left out)", label, degree, worst, checked, deep,
+                moved, skipped)
+    record_dir = os.environ.get("PMD_RUN_DIR")
+    if record_dir:
+        with open(os.path.join(record_dir, "accuracy.txt"), "w") as handle:
+            handle.write(f"degree {degree} {mode} 1 worst_lsb {worst:.3f} outputs {checked}\n")
+    assert checked > 0 and deep > 0
+    assert moved > 256, f"only {moved} pixels changed by the correction"
+    assert worst < 2.0, f"material error {worst:.3f} LSB at degree {degree} with {label}"
+
+
 @cocotb.test()
 async def test_accuracy_charge_sharing(dut):
     """Degree 3 with the mode on: outputs within 2 LSB of the float64 polynomial on the same x,
@@ -768,7 +811,6 @@ async def test_accuracy_charge_sharing(dut):
     config = tb.config
     edge, corner = gains(config)
     calibration = cal.make(config, seed, degree=degree, groups=1, bad=set())
-    out_shift = calibration.params()["out_shift"]
     await tb.configure(pixels_per_view=256, row_pixels=16, timeout=2000)
     await tb.calibrate(calibration, sharing_params(calibration, True, edge, corner))
     stream = Stream(tb, calibration, seed)
@@ -796,41 +838,8 @@ async def test_accuracy_charge_sharing(dut):
         stream.view(256, pixels=pixels)
     await tb.finish()
 
-    beats = [tdata for tdata, tlast in tb.output_log if not tlast]
-    infos = [info for info in predicted if info.get("kind") == "pixel"]
-    assert len(beats) == len(infos) == 3 * 256
-    worst, checked, skipped, deep, moved = 0.0, 0, 0, 0, 0
-    for index, (tdata, info) in enumerate(zip(beats, infos)):
-        p = index % 256
-        x = info["x"]
-        plain = cal.pmd_cal.generate.front_end([views[index // 256][p]], calibration.air[p],
-                                               calibration.rate, calibration.rate_shift,
-                                               stream.flux_ref, calibration.flux_ref)[0]
-        moved += int(list(x) != list(plain))
-        flags = (tdata >> (16 * config.MATERIALS)) & 0xFF
-        if flags & 0x10:  # RANGE: a saturation inside the polynomial voids the bound
-            skipped += 1
-            continue
-        reference = cal.pmd_cal.material_reference(config, degree, calibration.coefficients[calibration.groups[p]],
-                                                   x, out_shift)
-        deep += int(max(x) >= 0x8000)
-        for m in range(config.MATERIALS):
-            value = (tdata >> (16 * m)) & 0xFFFF
-            value -= (value & 0x8000) << 1
-            if abs(reference[m]) > 32767:
-                continue
-            worst = max(worst, abs(value - reference[m]))
-            checked += 1
-    tb.log.info("charge sharing, degree %d: worst material error %.3f LSB over %d outputs (%d pixels "
-                "with x >= 8.0, %d corrected, %d with RANGE left out)", degree, worst, checked, deep,
-                moved, skipped)
-    record_dir = os.environ.get("PMD_RUN_DIR")
-    if record_dir:
-        with open(os.path.join(record_dir, "accuracy.txt"), "w") as handle:
-            handle.write(f"degree {degree} charge_sharing 1 worst_lsb {worst:.3f} outputs {checked}\n")
-    assert checked > 0 and deep > 0
-    assert moved > 256, f"only {moved} pixels changed by the correction"
-    assert worst < 2.0, f"material error {worst:.3f} LSB at degree {degree} with charge sharing"
+    check_mode_accuracy(tb, calibration, degree, predicted, [(pixels, stream.flux_ref) for pixels in views],
+                        "charge sharing", "charge_sharing")
 
 
 # THROUGHPUT

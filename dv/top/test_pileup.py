@@ -19,7 +19,7 @@ from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, LOAD_PENDING, LOAD_STATUS, LOADED,
                     MODE_CHARGE_SHARING, MODE_PILEUP, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT,
                     Stream, TestbenchError)
-from test_neighbour import NeighbourSoak
+from test_neighbour import NeighbourSoak, check_mode_accuracy
 from test_soak import Setup
 from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cycles,
                              specified_view_cycles)
@@ -593,7 +593,6 @@ async def test_accuracy(dut):
     config = build_config(dut)
     calibration = cal.make(config, seed, degree=degree, groups=1, bad=set())
     tb, calibration, _ = await pileup_bench(dut, seed, calibration=calibration)
-    out_shift = calibration.params()["out_shift"]
     stream = Stream(tb, calibration, seed)
 
     predicted = []
@@ -619,41 +618,7 @@ async def test_accuracy(dut):
         send(stream, pixels, flux_ratio=ratio)
     await tb.finish()
 
-    beats = [tdata for tdata, tlast in tb.output_log if not tlast]
-    infos = [info for info in predicted if info.get("kind") == "pixel"]
-    assert len(beats) == len(infos) == 3 * 256
-    worst, checked, skipped, deep, moved = 0.0, 0, 0, 0, 0
-    for index, (tdata, info) in enumerate(zip(beats, infos)):
-        p = index % 256
-        pixels, flux = views[index // 256]
-        x = info["x"]
-        plain = cal.pmd_cal.generate.front_end([pixels[p]], calibration.air[p], calibration.rate,
-                                               calibration.rate_shift, flux, calibration.flux_ref)[0]
-        moved += int(list(x) != list(plain))
-        flags = (tdata >> (16 * config.MATERIALS)) & 0xFF
-        if flags & 0x10:  # RANGE: a saturation inside the polynomial voids the bound
-            skipped += 1
-            continue
-        slots = calibration.coefficients[calibration.groups[p]]
-        reference = cal.pmd_cal.material_reference(config, degree, slots, x, out_shift)
-        deep += int(max(x) >= 0x8000)
-        for m in range(config.MATERIALS):
-            value = (tdata >> (16 * m)) & 0xFFFF
-            value -= (value & 0x8000) << 1
-            if abs(reference[m]) > 32767:
-                continue
-            worst = max(worst, abs(value - reference[m]))
-            checked += 1
-    tb.log.info("pile-up, degree %d: worst material error %.3f LSB over %d outputs (%d pixels with "
-                "x >= 8.0, %d corrected, %d with RANGE left out)", degree, worst, checked, deep,
-                moved, skipped)
-    record_dir = os.environ.get("PMD_RUN_DIR")
-    if record_dir:
-        with open(os.path.join(record_dir, "accuracy.txt"), "w") as handle:
-            handle.write(f"degree {degree} pileup 1 worst_lsb {worst:.3f} outputs {checked}\n")
-    assert checked > 0 and deep > 0
-    assert moved > 256, f"only {moved} pixels changed by the correction"
-    assert worst < 2.0, f"material error {worst:.3f} LSB at degree {degree} with pile-up"
+    check_mode_accuracy(tb, calibration, degree, predicted, views, "pile-up", "pileup")
 
 
 # THROUGHPUT
