@@ -247,19 +247,17 @@ module pmd_view_seq
       commit && !calibrated_q |->
       load_tables_i.rate && load_tables_i.air && load_tables_i.bad && load_tables_i.map);
 
-  // A list that ends in an error, MODE_TABLE included, commits nothing.
-  a_refused_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_error_i |=> !pending_q && $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
-      $stable(params_q) && $stable(out_shift_q) && $stable(gains_q));
-
-  // A running list changes neither epoch record, and a START changes only the new epoch's
-  // parameters, to the staged values.
+  // Neither a running list nor one that ends in an error (MODE_TABLE included) changes an
+  // epoch record or leaves a commit pending.
   a_list_keeps_records :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_busy_i && !load_done_i |=> $stable(epoch_q) && $stable(select_q) && $stable(mask_q) &&
-      $stable(params_q) && $stable(out_shift_q) && $stable(gains_q) && !pending_q &&
-      calibrated_q == $past(calibrated_q && !load_lost_i));
+      (load_error_i || (load_busy_i && !load_done_i)) |=> !pending_q && $stable(epoch_q) &&
+      $stable(select_q) && $stable(mask_q) && $stable(params_q) && $stable(out_shift_q) &&
+      $stable(gains_q));
+
+  a_list_keeps_calibrated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_busy_i && !load_done_i |=> calibrated_q == $past(calibrated_q && !load_lost_i));
 
   pmd_params_t                                 active_params;
   logic        [MATERIALS-1:0][OUT_SHIFT_W-1:0] active_out_shift;
