@@ -1,17 +1,16 @@
 // Checks that both RAM wrappers build each memory from the macros of least footprint, or flops.
 module ram_tiling_check #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned INDEX = 0
 ) (
     output int errors
 );
 
   import ram_reference_pkg::*;
 
-  localparam int SINGLE_KIND = cheapest(DEPTH, WIDTH, 1'b0);
-  localparam int DUAL_KIND = cheapest(DEPTH, WIDTH, 1'b1);
-  localparam bit SINGLE_MACRO = uses_macro(DEPTH, WIDTH, 1'b0);
-  localparam bit DUAL_MACRO = uses_macro(DEPTH, WIDTH, 1'b1);
+  localparam int unsigned DEPTH = SHAPE[INDEX].depth;
+  localparam int unsigned WIDTH = SHAPE[INDEX].width;
+  localparam int SINGLE_KIND = SHAPE[INDEX].single_kind;
+  localparam int DUAL_KIND = SHAPE[INDEX].dual_kind;
 
   logic             clk = 1'b0;
   logic [WIDTH-1:0] single_rdata;
@@ -42,16 +41,15 @@ module ram_tiling_check #(
       .wdata_i('0)
   );
 
-  function automatic string choice(bit use_macro, int kind);
-    if (!use_macro) begin
-      return "flops";
-    end
-    return $sformatf("%s x%0d", MACROS[kind].name, macro_count(kind, DEPTH, WIDTH));
+  function automatic string choice(int kind, int unsigned count);
+    return (kind < 0) ? "flops" : $sformatf("%s x%0d", MACROS[kind].name, count);
   endfunction
 
-  // Compares a wrapper's choice with the reference by the macro's shape and port count.
+  // Compares a wrapper's choice with the table by the macro's shape and port count.
   function automatic int compare(string wrapper, bit use_macro, int unsigned depth,
-                                 int unsigned width, bit two_port, bit want_macro, int want);
+                                 int unsigned width, bit two_port, int want);
+    bit want_macro;
+    want_macro = want >= 0;
     if (use_macro != want_macro) begin
       $display("%s %0dx%0d: macros %0d, want %0d", wrapper, DEPTH, WIDTH, use_macro, want_macro);
       return 1;
@@ -86,12 +84,13 @@ module ram_tiling_check #(
     #1;
     errors += compare("pmd_ram_1p", u_single.USE_MACRO, u_single.macro_depth(u_single.KIND),
                       u_single.macro_width(u_single.KIND),
-                      u_single.KIND >= u_single.TWO_PORT_FIRST, SINGLE_MACRO, SINGLE_KIND);
+                      u_single.KIND >= u_single.TWO_PORT_FIRST, SINGLE_KIND);
     errors += compare("pmd_ram_1r1w", u_dual.USE_MACRO, u_dual.macro_depth(u_dual.KIND),
-                      u_dual.macro_width(u_dual.KIND), 1'b1, DUAL_MACRO, DUAL_KIND);
+                      u_dual.macro_width(u_dual.KIND), 1'b1, DUAL_KIND);
     errors += inner_check();
-    $display("%0dx%0d: one port %s, two ports %s", DEPTH, WIDTH, choice(SINGLE_MACRO, SINGLE_KIND),
-             choice(DUAL_MACRO, DUAL_KIND));
+    $display("%0dx%0d: one port %s, two ports %s", DEPTH, WIDTH,
+             choice(SINGLE_KIND, SHAPE[INDEX].single_count),
+             choice(DUAL_KIND, SHAPE[INDEX].dual_count));
   end
 
 endmodule
@@ -105,8 +104,7 @@ module tb_ram_tiling;
 
   for (genvar i = 0; i < SHAPES; i++) begin : g_shape
     ram_tiling_check #(
-        .DEPTH(SHAPE[i].depth),
-        .WIDTH(SHAPE[i].width)
+        .INDEX(i)
     ) u_check (
         .errors(errors[i])
     );
@@ -124,11 +122,11 @@ module tb_ram_tiling;
     // every kind is the choice of some shape, so that each is checked at least once
     for (int i = 0; i < SHAPES; i++) begin
       total += errors[i];
-      if (uses_macro(SHAPE[i].depth, SHAPE[i].width, 1'b0)) begin
-        reached[cheapest(SHAPE[i].depth, SHAPE[i].width, 1'b0)] = 1'b1;
+      if (SHAPE[i].single_kind >= 0) begin
+        reached[SHAPE[i].single_kind] = 1'b1;
       end
-      if (uses_macro(SHAPE[i].depth, SHAPE[i].width, 1'b1)) begin
-        reached[cheapest(SHAPE[i].depth, SHAPE[i].width, 1'b1)] = 1'b1;
+      if (SHAPE[i].dual_kind >= 0) begin
+        reached[SHAPE[i].dual_kind] = 1'b1;
       end
     end
     for (int kind = 0; kind < KINDS; kind++) begin
