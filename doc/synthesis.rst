@@ -186,10 +186,15 @@ Tests
 ~~~~~
 
 ``mutants.ram_tiling`` (``dv/unit/ram_tiling``) checks the choice of both wrappers, macros or
-flops and which kind, on 30 shapes: the memories of the default, ROW_MAX 256 and swept builds, and
-shapes in which each remaining kind wins. It works the choice out again in
-``ram_reference_pkg.sv`` from the LEF sizes, and every kind must be the choice of some shape.
-``unit.ram_wrappers.macros`` and ``unit.ram_wrappers.read_x`` build the same 30 shapes through
+flops and which kind, on 48 shapes: the memories of the default, ROW_MAX 256 and swept builds and
+of the ``macros.*`` unit builds, shapes in which each remaining kind wins, and shapes just either
+side of the point where macros beat flops. The expected choices are the table
+``ram_reference_pkg.sv``, which ``scripts/ram_tiling.py --write`` generates by trying every kind
+and every packing of words into a row, with the sizes read from the platform's LEF files and the
+shapes from an elaboration of each build. CI has no platform files, so it checks the wrappers
+against the committed table, and ``scripts/ram_tiling.py --check`` compares the table with the LEF
+files where they are installed. Every kind must be the choice of some shape.
+``unit.ram_wrappers.macros`` and ``unit.ram_wrappers.read_x`` build the same 48 shapes through
 both wrappers, write and read each against a reference array, and fail unless every kind was
 built. The ``read_x`` run also checks that an idle macro's x reaches the wrapper output. The
 ``macros.*`` runs reach the kinds that the block's own builds take:
