@@ -3,7 +3,8 @@ from typing import NamedTuple
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
 import calibration as cal
 from pmd_tb import (BUILD0, BUILD1, CTRL, DEGREE, DESC_COUNT, EVENT_LAG, FLUX_REF, ID,
@@ -532,6 +533,22 @@ async def test_reset_mid_load(dut):
 @cocotb.test()
 async def test_random_start(dut):
     """Run from a random state of every flop; the run adds the simulator's option for it."""
+    # Clock and reset inputs before the first evaluation. Verilator draws random values for the
+    # ports and for each instance's copy of them, so an undriven clock can rise at time 0 and clock
+    # the random state.
+    dut.clk_i.set(Immediate(0))
+    dut.rst_ni.set(Immediate(1))
+
+    # The flops behind the reset synchronizer reset on a falling edge of its output. When that
+    # output starts low, the internal reset is asserted from the start but the flops see no edge
+    # before the first clock, so a zero-width pulse at time 0 gives them one. The synchronizer
+    # keeps the value that it was drawn with.
+    sync = dut.u_reset_sync.sync_q
+    drawn = sync.value
+    sync.set(Immediate(int(drawn) | 1 << (len(sync) - 1)))
+    await ReadWrite()
+    sync.set(Immediate(drawn))
+
     tb, calibration, stream = await ready(dut, seed=13)
     tb.set_input_gaps(0.1, burst=4)
     tb.set_backpressure(0.2, burst=4)
