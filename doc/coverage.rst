@@ -328,11 +328,14 @@ Differences from the simulator
 
 Two kinds of run differ from the simulator.
 
-``top.random_start`` fails on Verilator. When the reset synchronizer's output flop starts low, the
-flops behind it see no falling reset edge and keep their random values until the first clock
-edge, so the testbench sees ``s_axis_tready`` or ``m_axis_tvalid`` high in the first cycle. The
-outcome depends on the seed of the random start state (seeds 1, 2 and 4 fail, seed 3 passes), and
-the coverage run uses seed 7 as the simulator run does. It is listed in ``dv/known_issues.txt``.
+``top.random_start`` needs two steps at time 0 on Verilator, which the test takes on both
+simulators. Verilator draws random values for the ports and for each instance's copy of them, so
+the test drives the clock low and the reset high before the first evaluation, or an instance's
+clock can rise at time 0 and clock the random state. When the reset synchronizer's output flop
+starts low, the flops behind it see no falling reset edge and would keep their random values
+until the first clock, so the test gives that output a zero-width pulse at time 0 and restores
+the drawn value. Without the two steps, seeds 1, 2, 4, 7 and 8 failed on Verilator; with them,
+seeds 1 to 12 pass. The coverage run uses seed 7 as the simulator run does.
 
 17 runs stopped on Verilator at ``a_active_copy_kept`` of the loader, always for PILEUP copy 0
 (``g_loaded[0].g_table[5]``). We traced one of them, ``errors.crc_errors``: it never loads PILEUP,
