@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pmd_pkg.sv
 rtl/pmd_distrib.sv
 rtl/pmd_horner_lane.sv

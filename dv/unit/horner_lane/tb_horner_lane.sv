@@ -1,4 +1,6 @@
 // Distributor and Horner array with behavioural coefficient banks and group map.
+`include "tb_ports.svh"
+
 module tb_horner_lane
   import pmd_pkg::*;
 #(
@@ -36,25 +38,13 @@ module tb_horner_lane
     // pixels in
     input  logic                        in_valid_i,
     output logic                        in_ready_o,
-    input  logic [  seq_width(CFG)-1:0] in_seq_i,
-    input  logic [pixel_width(CFG)-1:0] in_index_i,
-    input  logic                        in_row_end_i,
-    input  logic                        in_view_first_i,
-    input  logic                        in_view_last_i,
-    input  logic                        in_epoch_i,
-    input  logic [          FLAG_W-1:0] in_flags_i,
+    `PMD_TB_TAG_INPUTS(in),
     input  logic [    CFG.BINS*X_W-1:0] in_x_i,
 
     // results
     input  logic                           credit_return_i,
     output logic                           result_valid_o,
-    output logic [     seq_width(CFG)-1:0] result_seq_o,
-    output logic [   pixel_width(CFG)-1:0] result_index_o,
-    output logic                           result_row_end_o,
-    output logic                           result_view_first_o,
-    output logic                           result_view_last_o,
-    output logic                           result_epoch_o,
-    output logic [             FLAG_W-1:0] result_flags_o,
+    `PMD_TB_TAG_OUTPUTS(result),
     output logic [CFG.MATERIALS*ACC_W-1:0] result_acc_o
 );
 
@@ -86,15 +76,9 @@ module tb_horner_lane
   assign cfg_pixels_max_o = 16'(CFG.PIXELS_MAX);
 
   always_comb begin
-    in_pixel                = '0;
-    in_pixel.tag.seq        = in_seq_i;
-    in_pixel.tag.index      = in_index_i;
-    in_pixel.tag.row_end    = in_row_end_i;
-    in_pixel.tag.view_first = in_view_first_i;
-    in_pixel.tag.view_last  = in_view_last_i;
-    in_pixel.tag.epoch      = in_epoch_i;
-    in_pixel.tag.flags      = in_flags_i;
-    in_pixel.x              = in_x_i;
+    in_pixel = '0;
+    `PMD_TB_TAG_IN(in_pixel.tag, in)
+    in_pixel.x = in_x_i;
   end
 
   always_comb begin
@@ -187,13 +171,7 @@ module tb_horner_lane
   assign coef_response = response_q[COEF_LATENCY-1];
 
   // RESULT FIELDS
-  assign result_seq_o = result.tag.seq;
-  assign result_index_o = result.tag.index;
-  assign result_row_end_o = result.tag.row_end;
-  assign result_view_first_o = result.tag.view_first;
-  assign result_view_last_o = result.tag.view_last;
-  assign result_epoch_o = result.tag.epoch;
-  assign result_flags_o = result.tag.flags;
+  `PMD_TB_TAG_OUT(result, result.tag)
   assign result_acc_o = result.acc;
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pmd_pkg.sv
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv

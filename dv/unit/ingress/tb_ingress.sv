@@ -1,4 +1,6 @@
 // Ingress unit testbench wrapper with the top level's payload types.
+`include "tb_ports.svh"
+
 module tb_ingress
   import pmd_pkg::*;
 #(
@@ -27,13 +29,7 @@ module tb_ingress
 
     output logic                        pix_valid_o,
     input  logic                        pix_ready_i,
-    output logic [  seq_width(CFG)-1:0] pix_seq_o,
-    output logic [pixel_width(CFG)-1:0] pix_index_o,
-    output logic                        pix_row_end_o,
-    output logic                        pix_view_first_o,
-    output logic                        pix_view_last_o,
-    output logic                        pix_epoch_o,
-    output logic [          FLAG_W-1:0] pix_flags_o,
+    `PMD_TB_TAG_OUTPUTS(pix),
     output logic [          FLUX_W-1:0] pix_flux_o,
     output logic [CFG.BINS*COUNT_W-1:0] pix_count_o,
 
@@ -94,18 +90,12 @@ module tb_ingress
       .ev_row_wide_o           ()
   );
 
-  assign pix_seq_o        = pixel.tag.seq;
-  assign pix_index_o      = pixel.tag.index;
-  assign pix_row_end_o    = pixel.tag.row_end;
-  assign pix_view_first_o = pixel.tag.view_first;
-  assign pix_view_last_o  = pixel.tag.view_last;
-  assign pix_epoch_o      = pixel.tag.epoch;
-  assign pix_flags_o      = pixel.tag.flags;
-  assign pix_flux_o       = pixel.flux;
-  assign pix_count_o      = pixel.count;
+  `PMD_TB_TAG_OUT(pix, pixel.tag)
+  assign pix_flux_o     = pixel.flux;
+  assign pix_count_o    = pixel.count;
 
-  assign rec_view_o       = record.view;
-  assign rec_received_o   = record.received;
-  assign rec_summary_o    = record.summary;
+  assign rec_view_o     = record.view;
+  assign rec_received_o = record.received;
+  assign rec_summary_o  = record.summary;
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pmd_pkg.sv
 rtl/pmd_log_table.sv
 rtl/pmd_ram_1p.sv

@@ -1,4 +1,6 @@
 // Log and normalization stage followed by the bad-pixel replacer, with flat ports for cocotb.
+`include "tb_ports.svh"
+
 module tb_log_norm
   import pmd_pkg::*;
 #(
@@ -10,13 +12,7 @@ module tb_log_norm
     // corrected pixels
     input  logic                                    in_valid_i,
     output logic                                    in_ready_o,
-    input  logic [  seq_width(CFG)-1:0]             in_seq_i,
-    input  logic [pixel_width(CFG)-1:0]             in_index_i,
-    input  logic                                    in_row_end_i,
-    input  logic                                    in_view_first_i,
-    input  logic                                    in_view_last_i,
-    input  logic                                    in_epoch_i,
-    input  logic [          FLAG_W-1:0]             in_flags_i,
+    `PMD_TB_TAG_INPUTS(in),
     input  logic                                    in_bad_i,
     input  logic [          FLUX_W-1:0]             in_flux_i,
     input  logic [        CFG.BINS-1:0]             in_starved_i,
@@ -35,13 +31,7 @@ module tb_log_norm
     // cleaned pixels
     output logic                                 out_valid_o,
     input  logic                                 out_ready_i,
-    output logic [  seq_width(CFG)-1:0]          out_seq_o,
-    output logic [pixel_width(CFG)-1:0]          out_index_o,
-    output logic                                 out_row_end_o,
-    output logic                                 out_view_first_o,
-    output logic                                 out_view_last_o,
-    output logic                                 out_epoch_o,
-    output logic [          FLAG_W-1:0]          out_flags_o,
+    `PMD_TB_TAG_OUTPUTS(out),
     output logic [        CFG.BINS-1:0][X_W-1:0] out_x_o,
 
     // epoch records and table writes
@@ -49,11 +39,7 @@ module tb_log_norm
     input logic [                      1:0]             select_air_i,
     input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         edge_gain_i,
     input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         corner_gain_i,
-    input logic                                         table_write_valid_i,
-    input logic [                      2:0]             table_id_i,
-    input logic                                         table_copy_i,
-    input logic [table_addr_width(CFG)-1:0]             table_addr_i,
-    input logic [table_data_width(CFG)-1:0]             table_data_i
+    `PMD_TB_TABLE_WRITE_INPUTS
 );
 
   // SIZES AND PAYLOADS
@@ -67,21 +53,15 @@ module tb_log_norm
   table_write_t        table_write;
 
   always_comb begin
-    window_pixel                = '0;
-    window_pixel.tag.seq        = in_seq_i;
-    window_pixel.tag.index      = in_index_i;
-    window_pixel.tag.row_end    = in_row_end_i;
-    window_pixel.tag.view_first = in_view_first_i;
-    window_pixel.tag.view_last  = in_view_last_i;
-    window_pixel.tag.epoch      = in_epoch_i;
-    window_pixel.tag.bad        = in_bad_i;
-    window_pixel.tag.flags      = in_flags_i;
-    window_pixel.flux           = in_flux_i;
-    window_pixel.correct        = in_correct_i;
-    window_pixel.members        = MEMBER_W'(1);
-    window_pixel.starved        = in_starved_i;
-    window_pixel.edge_diff      = in_edge_diff_i;
-    window_pixel.corner_diff    = in_corner_diff_i;
+    window_pixel = '0;
+    `PMD_TB_TAG_IN(window_pixel.tag, in)
+    window_pixel.tag.bad     = in_bad_i;
+    window_pixel.flux        = in_flux_i;
+    window_pixel.correct     = in_correct_i;
+    window_pixel.members     = MEMBER_W'(1);
+    window_pixel.starved     = in_starved_i;
+    window_pixel.edge_diff   = in_edge_diff_i;
+    window_pixel.corner_diff = in_corner_diff_i;
     for (int unsigned b = 0; b < CFG.BINS; b++) begin
       window_pixel.count[b] = WINDOW_COUNT_W'(in_count_i[b]);
     end
@@ -99,12 +79,7 @@ module tb_log_norm
     end
   end
 
-  always_comb begin
-    table_write.table_id = pmd_table_e'(table_id_i);
-    table_write.copy     = table_copy_i;
-    table_write.addr     = table_addr_i;
-    table_write.data     = table_data_i;
-  end
+  `PMD_TB_TABLE_WRITE(table_write)
 
   // STAGES
   line_pixel_t line_pixel;
@@ -149,16 +124,10 @@ module tb_log_norm
   );
 
   // OUTPUT UNPACKING
-  assign line_valid_o     = line_valid;
-  assign line_ready_o     = line_ready;
-  assign line_x_o         = line_pixel.x;
-  assign out_seq_o        = clean_pixel.tag.seq;
-  assign out_index_o      = clean_pixel.tag.index;
-  assign out_row_end_o    = clean_pixel.tag.row_end;
-  assign out_view_first_o = clean_pixel.tag.view_first;
-  assign out_view_last_o  = clean_pixel.tag.view_last;
-  assign out_epoch_o      = clean_pixel.tag.epoch;
-  assign out_flags_o      = clean_pixel.tag.flags;
-  assign out_x_o          = clean_pixel.x;
+  assign line_valid_o = line_valid;
+  assign line_ready_o = line_ready;
+  assign line_x_o     = line_pixel.x;
+  `PMD_TB_TAG_OUT(out, clean_pixel.tag)
+  assign out_x_o = clean_pixel.x;
 
 endmodule
