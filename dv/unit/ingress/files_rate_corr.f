@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pmd_pkg.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_progress_check.sv

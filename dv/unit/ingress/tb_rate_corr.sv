@@ -1,4 +1,6 @@
 // Rate corrector unit testbench wrapper with the top level's payload types.
+`include "tb_ports.svh"
+
 module tb_rate_corr
   import pmd_pkg::*;
 #(
@@ -37,11 +39,7 @@ module tb_rate_corr
     input logic                      rate_copy_i,
     input logic [               1:0] pileup_copy_i,
 
-    input logic                             table_write_valid_i,
-    input logic [                      2:0] table_write_table_i,
-    input logic                             table_write_copy_i,
-    input logic [table_addr_width(CFG)-1:0] table_write_addr_i,
-    input logic [table_data_width(CFG)-1:0] table_write_data_i
+    `PMD_TB_TABLE_WRITE_INPUTS
 );
 
   `include "pmd_payload.svh"
@@ -66,19 +64,16 @@ module tb_rate_corr
   end
 
   always_comb begin
-    in_pixel             = '0;
-    in_pixel.tag.seq     = in_seq_i;
-    in_pixel.tag.index   = in_index_i;
-    in_pixel.tag.epoch   = in_epoch_i;
-    in_pixel.tag.flags   = in_flags_i;
-    in_pixel.flux        = in_flux_i;
-    in_pixel.count       = in_count_i;
-    table_write          = '0;
-    table_write.table_id = pmd_table_e'(table_write_table_i);
-    table_write.copy     = table_write_copy_i;
-    table_write.addr     = table_write_addr_i;
-    table_write.data     = table_write_data_i;
+    in_pixel           = '0;
+    in_pixel.tag.seq   = in_seq_i;
+    in_pixel.tag.index = in_index_i;
+    in_pixel.tag.epoch = in_epoch_i;
+    in_pixel.tag.flags = in_flags_i;
+    in_pixel.flux      = in_flux_i;
+    in_pixel.count     = in_count_i;
   end
+
+  `PMD_TB_TABLE_WRITE(table_write)
 
   pmd_rate_corr #(
       .CFG          (CFG),

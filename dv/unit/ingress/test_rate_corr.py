@@ -171,10 +171,10 @@ def apply(dut, setup):
 async def table_write(dut, table, copy, addr, data):
     await FallingEdge(dut.clk_i)
     dut.table_write_valid_i.value = 1
-    dut.table_write_table_i.value = table
-    dut.table_write_copy_i.value = copy
-    dut.table_write_addr_i.value = addr
-    dut.table_write_data_i.value = data
+    dut.table_id_i.value = table
+    dut.table_copy_i.value = copy
+    dut.table_addr_i.value = addr
+    dut.table_data_i.value = data
 
 
 async def table_idle(dut):
@@ -207,7 +207,17 @@ async def write_pileup(dut, copy, table, rng=None):
 async def write_all(dut, setup):
     for copy in range(2):
         await write_table(dut, copy, setup.rate[copy])
-        await write_pileup(dut, copy, setup.pileup[copy])
+        if setup.pileup[copy] is not None:
+            await write_pileup(dut, copy, setup.pileup[copy])
+
+
+async def random_tables(dut, rng, rate_style="smooth", pileup_style=None):
+    """Random tables of both copies written through the table port, PILEUP only with a style."""
+    rate = [random_segments(rng, rate_style) for _ in range(2)]
+    pileup = [pileup_table(rng, pileup_style) for _ in range(2)] if pileup_style else [None, None]
+    setup = Setup(rate, pileup)
+    await write_all(dut, setup)
+    return setup
 
 
 def random_counts(rng):
@@ -268,7 +278,7 @@ class Bench:
         dut.in_valid_i.value = 0
         dut.out_ready_i.value = 0
         dut.table_write_valid_i.value = 0
-        dut.table_write_table_i.value = TABLE_RATE
+        dut.table_id_i.value = TABLE_RATE
         dut.modes_i.value = 0
         dut.pileup_copy_i.value = 0
         for _ in range(3):
@@ -362,10 +372,14 @@ async def stream(bench, setup, pixels, valid_percent, ready_percent):
     monitor.cancel()
 
 
-async def start(dut, seed):
+def start_clock(dut, seed):
     configure(dut)
     cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
-    rng = random.Random(seed)
+    return random.Random(seed)
+
+
+async def start(dut, seed):
+    rng = start_clock(dut, seed)
     bench = Bench(dut, rng)
     await bench.reset()
     return bench, rng
@@ -374,9 +388,7 @@ async def start(dut, seed):
 async def run_case(dut, rng, style, shift, starve_min, sat_level, valid_percent, ready_percent, count):
     bench = Bench(dut, rng)
     await bench.reset()
-    setup = Setup([random_segments(rng, style), random_segments(rng, style)], [None, None])
-    await write_table(dut, 0, setup.rate[0])
-    await write_table(dut, 1, setup.rate[1])
+    setup = await random_tables(dut, rng, rate_style=style)
     setup.rate_copy = rng.randrange(2)
     setup.epochs = [Epoch(shift, starve_min, sat_level), Epoch(shift, starve_min, sat_level)]
     apply(dut, setup)
@@ -391,9 +403,7 @@ async def run_case(dut, rng, style, shift, starve_min, sat_level, valid_percent,
 @cocotb.test()
 async def random_stalls(dut):
     """Random pixels, tables and parameters, with stalls on input and output."""
-    configure(dut)
-    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
-    rng = random.Random(SEED)
+    rng = start_clock(dut, SEED)
     for shift in (0, 12, 16, rng.randrange(17)):
         style = rng.choice(["smooth", "extreme"])
         starve_min = rng.choice([0, 1, 100, rng.randrange(1 << 16)])
@@ -405,9 +415,7 @@ async def random_stalls(dut):
 async def table_end(dut):
     """Totals at, just above and far above the end of the table."""
     bench, rng = await start(dut, SEED + 1)
-    setup = Setup([random_segments(rng, "smooth"), random_segments(rng, "smooth")], [None, None])
-    await write_table(dut, 0, setup.rate[0])
-    await write_table(dut, 1, setup.rate[1])
+    setup = await random_tables(dut, rng)
     for shift in (12, 13, 11):
         setup.epochs = [Epoch(shift), Epoch(shift)]
         apply(dut, setup)
@@ -421,9 +429,7 @@ async def table_end(dut):
 @cocotb.test()
 async def throughput(dut):
     """Back-to-back pixels with the output always ready: one pixel every BINS + 2 cycles."""
-    configure(dut)
-    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
-    rng = random.Random(SEED + 2)
+    rng = start_clock(dut, SEED + 2)
     bench = await run_case(dut, rng, "smooth", 12, 1, 0xFFFF, 100, 100, 200)
     check_rate(dut, bench, 50, period(0))
 
@@ -542,11 +548,7 @@ async def pileup_segments(dut):
     """Every segment at dx 0 and dx 2^RATE_SHIFT - 1, and totals past the end of the table."""
     bench, rng = await start(dut, SEED + 13)
     # large p1 so that a wrong dxf shows in k
-    setup = Setup(
-        [random_segments(rng, "smooth"), random_segments(rng, "smooth")],
-        [pileup_table(rng, "strong"), pileup_table(rng, "strong")],
-    )
-    await write_all(dut, setup)
+    setup = await random_tables(dut, rng, pileup_style="strong")
     for shift in (0, 5, 11, 12, 16):
         setup.epochs = [
             Epoch(rate_shift=shift, modes=PILEUP, pileup_copy=0),
@@ -571,11 +573,7 @@ async def pileup_segments(dut):
 async def pileup_idle_copy_writes(dut):
     """Writes to the copies that no pixel reads while pixels stream, then a stream that reads them."""
     bench, rng = await start(dut, SEED + 14)
-    setup = Setup(
-        [random_segments(rng, "smooth"), random_segments(rng, "smooth")],
-        [pileup_table(rng, "strong"), pileup_table(rng, "strong")],
-    )
-    await write_all(dut, setup)
+    setup = await random_tables(dut, rng, pileup_style="strong")
     setup.rate_copy = 0
     setup.epochs = [Epoch(modes=PILEUP, pileup_copy=0), Epoch(modes=PILEUP, pileup_copy=1)]
     apply(dut, setup)
@@ -600,11 +598,7 @@ async def pileup_idle_copy_writes(dut):
 async def pileup_throughput(dut):
     """Back-to-back pixels with pile-up correction and the output always ready: one every 3 * BINS."""
     bench, rng = await start(dut, SEED + 15)
-    setup = Setup(
-        [random_segments(rng, "smooth"), random_segments(rng, "smooth")],
-        [pileup_table(rng, "plausible"), pileup_table(rng, "plausible")],
-    )
-    await write_all(dut, setup)
+    setup = await random_tables(dut, rng, pileup_style="plausible")
     setup.epochs = [Epoch(modes=PILEUP), Epoch(modes=0)]
     apply(dut, setup)
     await stream(bench, setup, random_pixels(rng, 600, epochs=(0,), pad_percent=0), 100, 100)
@@ -621,11 +615,7 @@ async def pileup_throughput(dut):
 async def pileup_mode_change_rate(dut):
     """Runs of both modes back to back: a changed mode costs at most the new mode's period."""
     bench, rng = await start(dut, SEED + 16)
-    setup = Setup(
-        [random_segments(rng, "smooth"), random_segments(rng, "smooth")],
-        [pileup_table(rng, "plausible"), pileup_table(rng, "plausible")],
-    )
-    await write_all(dut, setup)
+    setup = await random_tables(dut, rng, pileup_style="plausible")
     for on_epoch in range(2):
         setup.epochs = [Epoch(pileup_copy=0), Epoch(pileup_copy=1)]
         setup.epochs[on_epoch].modes = PILEUP
