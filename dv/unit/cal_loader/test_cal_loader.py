@@ -23,6 +23,7 @@ SELECT_W = 5
 
 OK, E_AXI, E_CRC, E_TYPE, E_ALIGN, E_LENGTH, E_GROUP, E_LIVE = range(8)
 E_INVALID, E_INCOMPLETE, E_MAP_ENTRY, E_LOST, E_MODE_TABLE = 8, 9, 10, 11, 12
+ANY_ERROR = -1  # any code but OK
 COEF_DATA_MASK = 0x00FFFFFF_00FFFFFF
 
 
@@ -616,19 +617,29 @@ def lay_out(descs, source, gap=0x40):
     return descs
 
 
-async def setup(dut, seed, latency):
+async def setup(dut, seed, latency=True):
     bench = Bench(dut, seed, latency)
     await bench.start()
-    return bench
+    return bench, bench.cfg, bench.rng
+
+
+async def expect(bench, label, code, descs, base=0x2000, degree=None, commit=True, **options):
+    """Run a list, check it against the model and, when it succeeds, commit it."""
+    degree = bench.cfg.max_degree if degree is None else degree
+    expected, got = await bench.run_list(descs, base, degree, **options)
+    bench.check(expected, got, label)
+    if code == ANY_ERROR:
+        assert expected.code != OK, f"{label}: the model gives OK, the test means an error"
+    else:
+        assert expected.code == code, f"{label}: the model gives code {expected.code}, the test means {code}"
+    if code == OK and commit:
+        bench.commit(expected)
+    return expected, got
 
 
 async def good_load(bench, degree, map_groups, coef_groups, source=0x10000, base=0x1000):
-    cfg = bench.cfg
-    descs = full_list(cfg, bench.rng, source, degree, map_groups, coef_groups)
-    expected, got = await bench.run_list(descs, base, degree)
-    bench.check(expected, got, "full list")
-    assert expected.code == OK
-    bench.commit(expected)
+    descs = full_list(bench.cfg, bench.rng, source, degree, map_groups, coef_groups)
+    await expect(bench, "full list", OK, descs, base=base, degree=degree)
     return descs
 
 
@@ -636,43 +647,35 @@ async def good_load(bench, degree, map_groups, coef_groups, source=0x10000, base
 @cocotb.test()
 async def test_every_table(dut):
     """Every table type through the write bus, then an AIR-only reload into the other copy."""
-    bench = await setup(dut, SEED, latency=True)
-    cfg = bench.cfg
+    bench, cfg, rng = await setup(dut, SEED)
     degree = cfg.max_degree
     await good_load(bench, degree, [0, 1, 2], (0, 3))
-    descs = lay_out([Descriptor(AIR, air_image(cfg, bench.rng), 0)], 0x80000)
-    expected, got = await bench.run_list(descs, 0x2000, degree)
-    bench.check(expected, got, "air only")
-    bench.commit(expected)
+    descs = lay_out([Descriptor(AIR, air_image(cfg, rng), 0)], 0x80000)
+    await expect(bench, "air only", OK, descs)
 
 
 @cocotb.test()
 async def test_back_to_back(dut):
     """No memory latency: table bursts back to back, four outstanding."""
-    bench = await setup(dut, SEED + 1, latency=False)
-    cfg = bench.cfg
+    bench, cfg, rng = await setup(dut, SEED + 1, latency=False)
     await good_load(bench, 1, [0], (0, 1))
     assert bench.max_outstanding == 4, f"at most {bench.max_outstanding} bursts outstanding"
-    descs = lay_out([Descriptor(MAP, map_image(cfg, bench.rng, [0]), 0)], 0x90000)
-    expected, got = await bench.run_list(descs, 0x2000, 1)
-    bench.check(expected, got, "map back to back")
+    descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0]), 0)], 0x90000)
+    await expect(bench, "map back to back", OK, descs, degree=1, commit=False)
 
 
 @cocotb.test()
 async def test_coef_padding(dut):
     """Multi-group coefficients at the maximum degree, odd slot counts padded, 4 KB crossings."""
-    bench = await setup(dut, SEED + 2, latency=True)
-    cfg = bench.cfg
+    bench, cfg, rng = await setup(dut, SEED + 2)
     await good_load(bench, cfg.max_degree, [0], (0, 1))
     for degree in range(1, cfg.max_degree + 1):
         count = min(4, cfg.groups - 2)
-        data = coef_image(cfg, bench.rng, degree, count)
+        data = coef_image(cfg, rng, degree, count)
         # start 40 bytes below a 4 KB boundary
         descs = [Descriptor(COEF, data, 0x3_0000 - 40, 2, count)]
-        descs.append(Descriptor(MAP, map_image(cfg, bench.rng, [2, 1 + count]), 0x3_8000))
-        expected, got = await bench.run_list(descs, 0x2000, degree)
-        bench.check(expected, got, f"coef degree {degree}")
-        assert expected.code == OK
+        descs.append(Descriptor(MAP, map_image(cfg, rng, [2, 1 + count]), 0x3_8000))
+        await expect(bench, f"coef degree {degree}", OK, descs, degree=degree, commit=False)
         crossings = [a for a, n in bench.ar_log if (a >> 12) != ((a + 8 * n - 1) >> 12)]
         assert not crossings
         assert any((a & 0xFFF) == 0 for a, _ in bench.ar_log[1:]), "no burst started at the boundary"
@@ -681,11 +684,9 @@ async def test_coef_padding(dut):
 @cocotb.test()
 async def test_descriptor_errors(dut):
     """TYPE, ALIGN, GROUP, LENGTH and LIVE, each checked in order."""
-    bench = await setup(dut, SEED + 3, latency=True)
-    cfg = bench.cfg
+    bench, cfg, rng = await setup(dut, SEED + 3)
     degree = cfg.max_degree
     await good_load(bench, degree, [0, 1], (0, 2))
-    rng = bench.rng
 
     def rate():
         return Descriptor(RATE, rate_image(rng), 0x40000)
@@ -716,23 +717,16 @@ async def test_descriptor_errors(dut):
         for d in descs:
             if label in ("source align", "type before align") and d.kind != RATE:
                 d.source += 4
-        expected, got = await bench.run_list(descs, 0x2000, degree, faults=faults)
-        bench.check(expected, got, label)
-        assert expected.code != OK
+        await expect(bench, label, ANY_ERROR, descs, faults=faults)
     # misaligned descriptor base
-    descs = lay_out([rate()], 0x50000)
-    expected, got = await bench.run_list(descs, 0x2010, degree)
-    bench.check(expected, got, "base align")
-    assert expected.code == E_ALIGN
+    await expect(bench, "base align", E_ALIGN, lay_out([rate()], 0x50000), base=0x2010)
 
 
 @cocotb.test()
 async def test_data_errors(dut):
     """AXI errors with bursts outstanding, MAP_ENTRY, CRC, then a good list after each."""
-    bench = await setup(dut, SEED + 4, latency=True)
-    cfg = bench.cfg
+    bench, cfg, rng = await setup(dut, SEED + 4)
     degree = min(2, cfg.max_degree)
-    rng = bench.rng
     await good_load(bench, degree, [0, 1], (0, 2))
     big_beats = cfg.table_bytes(AIR) // 8
 
@@ -756,79 +750,53 @@ async def test_data_errors(dut):
     cases.append(("coef crc", lay_out([coef_wrong], 0x60000), None))
     for label, descs, faults in cases:
         bench.outstanding_at_error = []
-        expected, got = await bench.run_list(descs, 0x2000, degree, faults=faults)
-        bench.check(expected, got, label)
-        assert expected.code != OK
+        await expect(bench, label, ANY_ERROR, descs, degree=degree, faults=faults)
         if label == "axi mid air":
             assert max(bench.outstanding_at_error) > 1, "no other burst outstanding at the error"
         descs = lay_out([Descriptor(RATE, rate_image(rng), 0)], 0x70000)
-        expected, got = await bench.run_list(descs, 0x3000, degree)
-        bench.check(expected, got, label + ", next list")
-        assert expected.code == OK
-        bench.commit(expected)
+        await expect(bench, label + ", next list", OK, descs, base=0x3000, degree=degree)
     # the groups whose CRC failed are no longer valid
     descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0, 5]), 0)], 0x70000)
-    expected, got = await bench.run_list(descs, 0x3000, degree)
-    bench.check(expected, got, "map to a failed group")
-    assert expected.code == E_INVALID
+    await expect(bench, "map to a failed group", E_INVALID, descs, base=0x3000, degree=degree)
 
 
 @cocotb.test()
 async def test_end_of_list(dut):
     """INCOMPLETE before the first commit, INVALID at a changed degree, empty lists."""
-    bench = await setup(dut, SEED + 5, latency=True)
-    cfg = bench.cfg
-    rng = bench.rng
+    bench, cfg, rng = await setup(dut, SEED + 5)
     degree = cfg.max_degree
-    expected, got = await bench.run_list([], 0x2000, degree)
-    bench.check(expected, got, "empty before commit")
-    assert expected.code == E_INCOMPLETE
+    await expect(bench, "empty before commit", E_INCOMPLETE, [])
     descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2))
     descs = [d for d in descs if d.kind != BAD]
-    expected, got = await bench.run_list(descs, 0x2000, degree)
-    bench.check(expected, got, "missing bad map")
-    assert expected.code == E_INCOMPLETE
+    await expect(bench, "missing bad map", E_INCOMPLETE, descs)
     descs = full_list(cfg, rng, 0x10000, degree, [0, 1, 2], (0, 2))
-    expected, got = await bench.run_list(descs, 0x2000, degree)
-    bench.check(expected, got, "map to an unloaded group")
-    assert expected.code == E_INVALID
+    await expect(bench, "map to an unloaded group", E_INVALID, descs)
     await good_load(bench, degree, [0, 1], (0, 2))
-    expected, got = await bench.run_list([], 0x2000, degree)
-    bench.check(expected, got, "empty list")
-    assert expected.code == OK and expected.tables == 0
+    expected, _ = await expect(bench, "empty list", OK, [], commit=False)
+    assert expected.tables == 0
     other = 1 if degree > 1 else 2
-    expected, got = await bench.run_list([], 0x2000, other)
-    bench.check(expected, got, "empty list at another degree")
-    assert expected.code == E_INVALID
+    await expect(bench, "empty list at another degree", E_INVALID, [], degree=other)
     descs = lay_out([Descriptor(COEF, coef_image(cfg, rng, other, 2), 0, 2, 2)], 0x20000)
     descs.append(Descriptor(MAP, map_image(cfg, rng, [2, 3]), 0))
     descs = lay_out(descs, 0x20000)
-    expected, got = await bench.run_list(descs, 0x2000, other)
-    bench.check(expected, got, "new groups and map at another degree")
-    assert expected.code == OK
+    await expect(bench, "new groups and map at another degree", OK, descs, degree=other, commit=False)
 
 
 @cocotb.test()
 async def test_quiesced(dut):
     """Quiesced reload of live groups, a verify-pass error, and LOST in the write pass."""
-    bench = await setup(dut, SEED + 6, latency=True)
-    cfg = bench.cfg
-    rng = bench.rng
+    bench, cfg, rng = await setup(dut, SEED + 6)
     degree = cfg.max_degree
     await good_load(bench, degree, [0, 1], (0, 2))
     descs = lay_out([Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)], 0x20000)
-    expected, got = await bench.run_list(descs, 0x2000, degree)
-    bench.check(expected, got, "live groups refused")
-    assert expected.code == E_LIVE
-    expected, got = await bench.run_list(descs, 0x2000, degree, quiesce=True)
-    bench.check(expected, got, "quiesced reload")
-    assert expected.code == OK and got["holds"] == 1
+    await expect(bench, "live groups refused", E_LIVE, descs)
+    _, got = await expect(bench, "quiesced reload", OK, descs, commit=False, quiesce=True)
+    assert got["holds"] == 1
     wrong = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
     wrong.crc = zlib.crc32(wrong.data) ^ 4
     descs = lay_out([wrong], 0x20000)
-    expected, got = await bench.run_list(descs, 0x2000, degree, quiesce=True)
-    bench.check(expected, got, "quiesced verify error")
-    assert expected.code == E_CRC and got["holds"] == 0
+    _, got = await expect(bench, "quiesced verify error", E_CRC, descs, quiesce=True)
+    assert got["holds"] == 0
     # the memory changes between the passes, so the write pass fails its CRC
     good = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
     descs = lay_out([good], 0x20000)
@@ -852,26 +820,13 @@ async def test_quiesced(dut):
 
     # a full list is needed again, and the lost groups are invalid until reloaded
     descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (2, 1))
-    expected, got = await bench.run_list(descs, 0x2000, degree)
-    bench.check(expected, got, "after lost")
-    assert expected.code == E_INVALID
+    await expect(bench, "after lost", E_INVALID, descs)
 
 
 def full_list_with_pileup(cfg, rng, source, degree, map_groups, coef_groups):
     descs = full_list(cfg, rng, source, degree, map_groups, coef_groups)
     descs.insert(rng.randrange(len(descs) + 1), Descriptor(PILEUP, pileup_image(cfg, rng), 0))
     return lay_out(descs, source)
-
-
-async def expect(bench, label, code, descs, base=0x2000, degree=None, commit=True, **options):
-    """Run a list, check it against the model and, when it succeeds, commit it."""
-    degree = bench.cfg.max_degree if degree is None else degree
-    expected, got = await bench.run_list(descs, base, degree, **options)
-    bench.check(expected, got, label)
-    assert expected.code == code, f"{label}: the model gives code {expected.code}, the test means {code}"
-    if code == OK and commit:
-        bench.commit(expected)
-    return expected, got
 
 
 def loaded(bench, kind, copy):
@@ -881,9 +836,7 @@ def loaded(bench, kind, copy):
 @cocotb.test()
 async def test_pileup_image(dut):
     """PILEUP beats on the write bus: the shadow copy, {segment, b - 1} and the image data."""
-    bench = await setup(dut, SEED + 7, latency=True)
-    cfg = bench.cfg
-    rng = bench.rng
+    bench, cfg, rng = await setup(dut, SEED + 7)
     degree = cfg.max_degree
     descs = full_list_with_pileup(cfg, rng, 0x10000, degree, [0, 1, 2], (0, 3))
     await expect(bench, "first list with pileup", OK, descs, base=0x1000, pileup=True)
@@ -905,9 +858,7 @@ async def test_pileup_image(dut):
 @cocotb.test()
 async def test_loaded_bits(dut):
     """Loaded bits: cleared when the image read starts, set by a matching CRC, left clear by an abort."""
-    bench = await setup(dut, SEED + 8, latency=True)
-    cfg = bench.cfg
-    rng = bench.rng
+    bench, cfg, rng = await setup(dut, SEED + 8)
     degree = cfg.max_degree
     for n in range(2):
         descs = full_list_with_pileup(cfg, rng, 0x10000, degree, [0, 1], (2 * n, 2))
@@ -960,9 +911,7 @@ async def test_loaded_bits(dut):
 @cocotb.test()
 async def test_mode_table(dut):
     """MODE_TABLE at the end of a list with pile-up enabled and its PILEUP copy not loaded."""
-    bench = await setup(dut, SEED + 9, latency=True)
-    cfg = bench.cfg
-    rng = bench.rng
+    bench, cfg, rng = await setup(dut, SEED + 9)
     degree = cfg.max_degree
 
     def air():
