@@ -613,24 +613,12 @@ class Testbench:
         for counts in pixels:
             self.send_beat(self.pixel_word(counts), 0)
 
-    def set_input_gaps(self, probability, burst=1):
+    def _set_pauses(self, port, probability, burst):
+        """Random pauses of a stream or an AXI channel, each 1 to burst cycles long, none at 0."""
         if probability <= 0:
-            self.source.clear_pause_generator()
-            self.source.pause = False
+            port.clear_pause_generator()
+            port.pause = False
             return
-        rng = random.Random(self.random.random())
-
-        def gaps():
-            while True:
-                if rng.random() < probability:
-                    for _ in range(rng.randint(1, burst)):
-                        yield True
-                else:
-                    yield False
-
-        self.source.set_pause_generator(gaps())
-
-    def _pauses(self, probability, burst):
         rng = random.Random(self.random.random())
 
         def pauses():
@@ -641,7 +629,10 @@ class Testbench:
                 else:
                     yield False
 
-        return pauses()
+        port.set_pause_generator(pauses())
+
+    def set_input_gaps(self, probability, burst=1):
+        self._set_pauses(self.source, probability, burst)
 
     def set_read_latency(self, probability, burst=8):
         """Random ARREADY and RVALID gaps of the memory; 0 gives back-to-back bursts."""
@@ -649,28 +640,10 @@ class Testbench:
             self.ram.set_read_latency(probability, burst)
             return
         for channel in (self.ram.ar_channel, self.ram.r_channel):
-            if probability <= 0:
-                channel.clear_pause_generator()
-                channel.pause = False
-            else:
-                channel.set_pause_generator(self._pauses(probability, burst))
+            self._set_pauses(channel, probability, burst)
 
     def set_backpressure(self, probability, burst=1):
-        if probability <= 0:
-            self.sink.clear_pause_generator()
-            self.sink.pause = False
-            return
-        rng = random.Random(self.random.random())
-
-        def stalls():
-            while True:
-                if rng.random() < probability:
-                    for _ in range(rng.randint(1, burst)):
-                        yield True
-                else:
-                    yield False
-
-        self.sink.set_pause_generator(stalls())
+        self._set_pauses(self.sink, probability, burst)
 
     async def wait_input_sent(self, limit=400_000):
         for _ in range(limit):
