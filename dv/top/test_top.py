@@ -24,6 +24,18 @@ async def ready(dut, seed, max_cycles=400_000, degree=1, groups=1, bad=None, ppv
     return tb, calibration, stream
 
 
+async def full_views(dut, seed, views, gaps=None, stalls=None, **options):
+    """Views of 256 pixels after ready(), with input gaps and output stalls as (probability, burst)."""
+    tb, calibration, stream = await ready(dut, seed=seed, **options)
+    if gaps:
+        tb.set_input_gaps(*gaps)
+    if stalls:
+        tb.set_backpressure(*stalls)
+    for _ in range(views):
+        stream.view(256)
+    await tb.finish()
+
+
 # REGISTERS
 @cocotb.test()
 async def test_registers(dut):
@@ -120,14 +132,19 @@ class ApbProbe:
         dut.s_apb_pprot.value = 0
         await FallingEdge(dut.clk_i)
         dut.s_apb_penable.value = 1
+        samples = await self.access_phase()
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_penable.value = 0
+        return samples
+
+    async def access_phase(self):
+        """Samples of the access phase up to PREADY, nine at most."""
         samples = []
         while not samples or samples[-1].pready != "1":
-            await RisingEdge(dut.clk_i)
+            await RisingEdge(self.dut.clk_i)
             samples.append(self.sample())
             if len(samples) > 8:
                 break
-        await FallingEdge(dut.clk_i)
-        dut.s_apb_penable.value = 0
         return samples
 
     def check(self, name, samples, data=None, error=False):
@@ -154,6 +171,18 @@ class ApbProbe:
         samples = await self.access(address, True, data, strobe)
         self.check(name or f"write 0x{address:03x} = 0x{data:x}", samples, error=error)
         return samples
+
+    async def write_irq(self, label, address, data, during, after, name=None):
+        """A write alone, where irq_o must read during over the access phase and after in the next cycle."""
+        samples = await self.write(address, data, name=name)
+        self.idle()
+        await RisingEdge(self.dut.clk_i)
+        next_irq = self.sample().irq
+        seen = "".join(sample.irq for sample in samples)
+        if seen != during * len(samples) or next_irq != after:
+            self.failures.append(f"{label}: irq_o {seen} over the access phase and {next_irq} "
+                                 f"in the next cycle, expected {during * 2} and {after}")
+        await FallingEdge(self.dut.clk_i)
 
 
 async def reset_release(tb, access_phase=False):
@@ -224,24 +253,8 @@ async def test_apb_access_timing(dut):
 
     # A write changes irq_o from the cycle after its completing cycle, and not before.
     enable = IRQ_COMMIT_DONE | IRQ_LOAD_ERROR
-    samples = await probe.write(IRQ_ENABLE, enable)
-    probe.idle()
-    await RisingEdge(dut.clk_i)
-    after = probe.sample().irq
-    during = "".join(sample.irq for sample in samples)
-    if during != "0" * len(samples) or after != "1":
-        probe.failures.append(f"IRQ_ENABLE write: irq_o {during} over the access phase and {after} "
-                              f"in the next cycle, expected 00 and 1")
-    await FallingEdge(dut.clk_i)
-    samples = await probe.write(IRQ_STATUS, IRQ_LOAD_ERROR, name="W1C of LOAD_ERROR")
-    probe.idle()
-    await RisingEdge(dut.clk_i)
-    after = probe.sample().irq
-    during = "".join(sample.irq for sample in samples)
-    if during != "1" * len(samples) or after != "0":
-        probe.failures.append(f"IRQ_STATUS W1C: irq_o {during} over the access phase and {after} "
-                              f"in the next cycle, expected 11 and 0")
-    await FallingEdge(dut.clk_i)
+    await probe.write_irq("IRQ_ENABLE write", IRQ_ENABLE, enable, "0", "1")
+    await probe.write_irq("IRQ_STATUS W1C", IRQ_STATUS, IRQ_LOAD_ERROR, "1", "0", name="W1C of LOAD_ERROR")
 
     # A read returns the value of its first access cycle. LOAD_ERROR is raised while reads of
     # IRQ_STATUS run back to back, at three offsets, so that some read sees it rise between
@@ -291,16 +304,11 @@ async def test_apb_access_timing(dut):
 
     # reset: access phase under way through the reset
     await reset_release(tb, access_phase=True)
-    samples = []
     for _ in range(2):
         await RisingEdge(dut.clk_i)
         if probe.sample().pready != "0":
             probe.failures.append("PREADY high before the internal reset is released")
-    while not samples or samples[-1].pready != "1":
-        await RisingEdge(dut.clk_i)
-        samples.append(probe.sample())
-        if len(samples) > 8:
-            break
+    samples = await probe.access_phase()
     await FallingEdge(dut.clk_i)
     probe.check("read held in its access phase through reset", samples, pixels_max)
     await probe.idle_cycles(EVENT_LAG + 4)
@@ -317,19 +325,12 @@ async def test_apb_access_timing(dut):
 @cocotb.test()
 async def test_first_load_back_to_back(dut):
     """First load and commit, then eight back-to-back views with no gaps."""
-    tb, calibration, stream = await ready(dut, seed=1)
-    for _ in range(8):
-        stream.view(256)
-    await tb.finish()
+    await full_views(dut, 1, 8)
 
 
 @cocotb.test()
 async def test_input_gaps(dut):
-    tb, calibration, stream = await ready(dut, seed=2)
-    tb.set_input_gaps(0.3, burst=20)
-    for _ in range(6):
-        stream.view(256)
-    await tb.finish()
+    await full_views(dut, 2, 6, gaps=(0.3, 20))
 
 
 @cocotb.test()
@@ -460,10 +461,7 @@ async def test_full_scale_counts(dut):
 async def test_bad_pixel_row_ends(dut):
     """Bad pixels at both ends of rows, two and three adjacent bad pixels, a whole bad row."""
     bad = {0, 63, 64, 127, 130, 131, 140, 141, 142, 200, 255} | set(range(192, 200))
-    tb, calibration, stream = await ready(dut, seed=9, bad=bad)
-    for _ in range(3):
-        stream.view(256)
-    await tb.finish()
+    await full_views(dut, 9, 3, bad=bad)
 
 
 # RESET
@@ -491,6 +489,15 @@ async def reset_and_poke(tb):
     await tb.write(IRQ_ENABLE, 1 << 2)
 
 
+async def views_after_reset(tb, calibration, stream):
+    """Configure and calibrate again after a reset, then two views."""
+    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
+    await tb.calibrate(calibration)
+    stream.view(256)
+    stream.view(256)
+    await tb.finish()
+
+
 @cocotb.test()
 async def test_reset_mid_view(dut):
     tb, calibration, stream = await ready(dut, seed=10)
@@ -500,11 +507,7 @@ async def test_reset_mid_view(dut):
     while tb.output_beats < 300:
         await RisingEdge(dut.clk_i)
     await reset_and_poke(tb)
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(calibration)
-    stream.view(256)
-    stream.view(256)
-    await tb.finish()
+    await views_after_reset(tb, calibration, stream)
 
 
 @cocotb.test()
@@ -514,6 +517,7 @@ async def test_reset_mid_load(dut):
     await tb.start()
     tb.set_read_latency(0.6, burst=12)
     calibration = cal.make(tb.config, 12)
+    stream = Stream(tb, calibration, 12)
     await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
     await tb.start_list(cal.table_list(calibration), calibration.params())
     while tb.outstanding_reads < 2:
@@ -521,23 +525,13 @@ async def test_reset_mid_load(dut):
     await tb.cycles(300)
     await reset_and_poke(tb)
     await tb.check_registers([LOAD_STATUS, STATUS, IRQ_STATUS])
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(calibration)
-    stream = Stream(tb, calibration, 12)
-    stream.view(256)
-    stream.view(256)
-    await tb.finish()
+    await views_after_reset(tb, calibration, stream)
 
 
 @cocotb.test()
 async def test_random_start(dut):
     """Run from a random state of every flop; the run adds the simulator's option for it."""
-    tb, calibration, stream = await ready(dut, seed=13)
-    tb.set_input_gaps(0.1, burst=4)
-    tb.set_backpressure(0.2, burst=4)
-    for _ in range(3):
-        stream.view(256)
-    await tb.finish()
+    await full_views(dut, 13, 3, gaps=(0.1, 4), stalls=(0.2, 4))
 
 
 # REVIEW CASES
@@ -601,15 +595,9 @@ async def test_flux_normalization(dut):
 # MATERIAL ACCURACY
 async def material_accuracy(dut, degree, seed):
     """Outputs within 2 LSB of the float64 polynomial on the same x, up to x = 0xFFFF."""
-    tb = Testbench(dut, seed=seed)
-    await tb.start()
+    tb, calibration, stream = await ready(dut, seed, degree=degree, groups=1, bad=set())
     config = tb.config
-    calibration = cal.make(config, seed, degree=degree, groups=1, bad=set())
-    params = calibration.params()
-    out_shift = params["out_shift"]
-    await tb.configure(pixels_per_view=256, row_pixels=64, timeout=2000)
-    await tb.calibrate(calibration)
-    stream = Stream(tb, calibration, seed)
+    out_shift = calibration.params()["out_shift"]
 
     # deep line integrals (x above 8.0, so counts of a few) and starved bins (x = 0xFFFF)
     rng = np.random.default_rng(seed)
