@@ -1,3 +1,5 @@
+from bisect import bisect_right
+
 from pmd_model import arith
 
 
@@ -14,19 +16,29 @@ def release_window(p, row_pixels, ppv):
 class ReleaseChecker:
     """Holds every pixel between the window bounds of its view.
 
-    A pixel may leave only in a cycle after the arrival of its earliest point. Once its latest
-    point has arrived it is due, and it must have left before the input has been idle with the
-    output ready for quiet_limit cycles in a row. A pixel of a view with charge sharing off has
-    itself as both points. Indices are global, counted over every pixel sent since reset.
+    A pixel may leave only in a cycle after the arrival of its earliest point. The arrival of its
+    latest point releases it, and from there it must leave within the pass delay, counted in
+    cycles with the output ready, and in the first ready cycle after the pixel before it left if
+    that is later. The pass delay is the fixed delay of a pixel that passes an empty unit with
+    the output ready, and with pass_delay None this deadline is not checked. A missed deadline
+    goes into misses, apart from the other errors. A due pixel must also have left before the
+    input has been idle with the output ready for quiet_limit cycles in a row. A pixel of a view with charge sharing off has itself as both points. Indices are
+    global, counted over every pixel sent since reset.
     """
 
-    def __init__(self, quiet_limit):
+    def __init__(self, quiet_limit, pass_delay=None):
         self.quiet_limit = quiet_limit
+        self.pass_delay = pass_delay
         self.bounds = {}
         self.arrived = {}
         self.inside = []
         self.quiet = 0
         self.flagged = set()
+        self.ready_cycles = []
+        self.last_leave = None
+        self.late = set()
+        self.misses = []
+        self.timed = 0
 
     def expect(self, index, earliest=None, latest=None):
         self.bounds[index] = (index if earliest is None else earliest,
@@ -49,14 +61,56 @@ class ReleaseChecker:
         earliest, _ = self.bounds[index]
         if index in self.inside:
             self.inside.remove(index)
+        self.last_leave = cycle
+        if self.pass_delay is not None:
+            self.timed += 1
         arrived = self.arrived.get(earliest)
         if arrived is None or arrived >= cycle:
             return [f"pixel {index} left at cycle {cycle} before pixel {earliest} had arrived"]
         return []
 
-    def end_cycle(self, cycle, idle):
-        """Errors at the end of a cycle. idle: no pixel offered and the output ready."""
-        self.quiet = self.quiet + 1 if idle else 0
+    def ready_after(self, cycle, count):
+        """The count-th cycle with the output ready after the given one, None if still to come."""
+        position = bisect_right(self.ready_cycles, cycle) + count - 1
+        return self.ready_cycles[position] if position < len(self.ready_cycles) else None
+
+    def deadline(self, index):
+        """(cycle by which the pixel must have left, why), None while it cannot be told yet."""
+        _, latest = self.bounds[index]
+        if self.pass_delay is None or latest not in self.arrived:
+            return None
+        release = self.arrived[latest]
+        cycle = self.ready_after(release, self.pass_delay)
+        if cycle is None:
+            return None
+        why = (f"pixel {latest} arrived at cycle {release}, {self.pass_delay} ready cycles of pass "
+               "delay")
+        if self.last_leave is not None:
+            behind = self.ready_after(self.last_leave, 1)
+            if behind is None:
+                return None
+            if behind > cycle:
+                cycle = behind
+                why = f"the pixel before left at cycle {self.last_leave}"
+        return cycle, why
+
+    def end_cycle(self, cycle, ready, offered):
+        """Errors at the end of a cycle, in which a pixel was offered or not and the output was
+        ready or not. A missed deadline goes into misses."""
+        if ready:
+            self.ready_cycles.append(cycle)
+
+        # deadline of the oldest pixel inside
+        if self.inside and self.inside[0] not in self.late:
+            head = self.inside[0]
+            due = self.deadline(head)
+            if due is not None and cycle >= due[0]:
+                self.late.add(head)
+                self.misses.append(f"pixel {head} still held at cycle {cycle}, due by cycle {due[0]} "
+                              f"({due[1]})")
+
+        # quiet input
+        self.quiet = self.quiet + 1 if ready and not offered else 0
         if self.quiet < self.quiet_limit:
             return []
         errors = []
@@ -73,16 +127,16 @@ class ReleaseChecker:
         self.arrived.clear()
         self.inside.clear()
         self.flagged.clear()
+        self.ready_cycles.clear()
+        self.late.clear()
+        self.last_leave = None
         self.quiet = 0
 
 
 # SCRIPTED UNITS
-def scripted_run(views, release, gaps=None, quiet_limit=20):
-    """A scripted unit that takes one pixel a cycle and lets the pixels out in order, each at
-    release(arrival of its earliest point, arrival of its latest point, own arrival) or the
-    cycle after the pixel before it. gaps maps a global index to the idle cycles after its
-    arrival. Returns the checker's errors, the arrival cycles and the leaving cycles."""
-    checker = ReleaseChecker(quiet_limit)
+def scripted_arrivals(views, checker, gaps=None):
+    """Expect the views and return the arrival cycle of every pixel, one a cycle but for the
+    idle cycles that gaps maps a global index to."""
     base = 0
     for row_pixels, ppv, correct in views:
         checker.expect_view(base, row_pixels, ppv, correct)
@@ -93,19 +147,69 @@ def scripted_run(views, release, gaps=None, quiet_limit=20):
         cycle += 1
         arrivals.append(cycle)
         cycle += (gaps or {}).get(index, 0)
-    leaves = []
-    for index in range(base):
-        earliest, latest = checker.bounds[index]
-        wanted = release(arrivals[earliest], arrivals[latest], arrivals[index])
-        leaves.append(max(leaves[-1] + 1 if leaves else 0, wanted))
+    return arrivals
 
+
+def replay(checker, arrivals, leaves, stalls=(), extra=0):
+    """Run the checker over scripted arrival and leaving cycles and return its errors, missed
+    deadlines included. stalls holds the cycles with the output not ready."""
     errors = []
     arrived_at = {cycle: index for index, cycle in enumerate(arrivals)}
     leaving_at = {cycle: index for index, cycle in enumerate(leaves)}
-    for cycle in range(1, leaves[-1] + quiet_limit + 2):
+    for cycle in range(1, max(leaves) + extra + 2):
         if cycle in arrived_at:
             checker.arrive(arrived_at[cycle], cycle)
         if cycle in leaving_at:
+            assert cycle not in stalls, f"scripted pixel {leaving_at[cycle]} leaves at a stall"
             errors += checker.leave(leaving_at[cycle], cycle)
-        errors += checker.end_cycle(cycle, idle=cycle not in arrived_at)
+        errors += checker.end_cycle(cycle, ready=cycle not in stalls, offered=cycle in arrived_at)
+    return errors + checker.misses
+
+
+def scripted_run(views, release, gaps=None, quiet_limit=20):
+    """A scripted unit that takes one pixel a cycle and lets the pixels out in order, each at
+    release(arrival of its earliest point, arrival of its latest point, own arrival) or the
+    cycle after the pixel before it. gaps maps a global index to the idle cycles after its
+    arrival. Returns the checker's errors, the arrival cycles and the leaving cycles."""
+    checker = ReleaseChecker(quiet_limit)
+    arrivals = scripted_arrivals(views, checker, gaps)
+    leaves = []
+    for index in range(len(arrivals)):
+        earliest, latest = checker.bounds[index]
+        wanted = release(arrivals[earliest], arrivals[latest], arrivals[index])
+        leaves.append(max(leaves[-1] + 1 if leaves else 0, wanted))
+    errors = replay(checker, arrivals, leaves, extra=quiet_limit)
+    return errors, arrivals, leaves
+
+
+def pipeline_run(views, pass_delay, stalls, gaps=None, late=(), quiet_limit=200):
+    """A scripted unit built as a pipeline of pass_delay stages that all stop while the output
+    is not ready. A pixel enters it at the arrival of its latest point and the pixels leave in
+    order, one a cycle. Each pixel in late stays one more cycle at the output. Returns the
+    checker's errors, the arrival cycles and the leaving cycles."""
+    checker = ReleaseChecker(quiet_limit, pass_delay)
+    arrivals = scripted_arrivals(views, checker, gaps)
+    count = len(arrivals)
+    entry = [arrivals[checker.bounds[index][1]] for index in range(count)]
+    leaves = []
+    stage = {}
+    held_once = set()
+    cycle = 0
+    while len(leaves) < count:
+        cycle += 1
+        moving = cycle not in stalls
+        for index in range(len(leaves), count):
+            if entry[index] < cycle and index not in stage:
+                stage[index] = 0
+        if moving:
+            for index in stage:
+                stage[index] = min(stage[index] + 1, pass_delay)
+        head = len(leaves)
+        if moving and stage.get(head) == pass_delay:
+            if head in late and head not in held_once:
+                held_once.add(head)
+            else:
+                leaves.append(cycle)
+                del stage[head]
+    errors = replay(checker, arrivals, leaves, stalls, extra=quiet_limit)
     return errors, arrivals, leaves

@@ -1,12 +1,13 @@
 import os
 import random
+import re
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from release_rule import ReleaseChecker, release_window, scripted_run
+from release_rule import ReleaseChecker, pipeline_run, release_window, scripted_arrivals, scripted_run
 
 SEED = int(os.environ.get("PMD_SEED", "20261220"))
 CORR_W = 20
@@ -18,6 +19,9 @@ OTHER_TABLES = (0, 1, 3, 4)
 COUNT_MAX = (1 << CORR_W) - 1
 IDLE_LIMIT = 4000  # cycles without a handshake while pixels are left
 MAX_ERRORS_SHOWN = 12
+
+# Every release checker of the run, read by the release_deadlines case at the end.
+CHECKERS = []
 
 
 class Build:
@@ -36,6 +40,12 @@ class Build:
 
 
 # REFERENCE
+def deadlines_judged_apart():
+    """Whether the release_deadlines case runs after the others, which the test filter decides."""
+    pattern = os.environ.get("COCOTB_TEST_FILTER")
+    return not pattern or re.search(pattern, f"{__name__}.release_deadlines") is not None
+
+
 def quiet_limit(build):
     """Idle cycles with the output ready after which no due pixel may still be held."""
     return 8 * (build.row_max + 2) + 100
@@ -258,6 +268,8 @@ class Bench:
         self.pause_until = 0
         self.pause_triggers = {}
         self.release = ReleaseChecker(quiet_limit(build))
+        CHECKERS.append(self.release)
+        self.misses_shown = 0
         self.quiet_checks = 0
         self.cycle = 0
         self.last_progress = 0
@@ -452,10 +464,12 @@ class Bench:
             self.presented = None
         if ready and int(dut.out_valid_o.value):
             self.check_output()
-        idle = not offered and ready
-        for text in self.release.end_cycle(self.cycle, idle):
+        for text in self.release.end_cycle(self.cycle, ready, offered):
             self.error(text)
-        if idle and self.release.quiet == self.release.quiet_limit:
+        for text in self.release.misses[self.misses_shown:MAX_ERRORS_SHOWN]:
+            self.dut._log.error("deadline: %s", text)
+        self.misses_shown = len(self.release.misses)
+        if ready and not offered and self.release.quiet == self.release.quiet_limit:
             self.quiet_checks += 1
         await RisingEdge(dut.clk_i)
 
@@ -517,6 +531,24 @@ class Bench:
         self.inflight_copy[record["copy"]] -= 1
 
     # PHASES
+    async def measure_pass_delay(self):
+        """Pass one pixel of a view with charge sharing off through the empty unit, with the output
+        ready, and hold every later pixel to its delay from the arrival of its latest point."""
+        # The probe draws from a generator of its own, so that the tests keep their stimulus.
+        stream = self.rng
+        self.rng = random.Random(SEED - 1)
+        self.force_ready = True
+        probe = make_view(self.rng, self.build, 0, 1, 1)
+        await self.queue_view(probe)
+        assert not probe.correct, "the probe needs epoch 0 with charge sharing off"
+        await self.drain()
+        self.force_ready = False
+        self.rng = stream
+        record = self.records.pop()
+        self.accept_cycles.clear()
+        self.release.pass_delay = record["out_at"] - record["accepted_at"]
+        self.dut._log.info("pass delay %d cycles", self.release.pass_delay)
+
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.step()
@@ -547,9 +579,13 @@ class Bench:
             await self.drain()
 
     def assert_clean(self, what):
-        self.dut._log.info("%s: %d pixels checked, %d errors", what, self.checked, self.errors)
+        self.dut._log.info("%s: %d pixels checked, %d errors, %d of %d pixels past their deadline",
+                           what, self.checked, self.errors, len(self.release.misses),
+                           self.release.timed)
         assert self.errors == 0, f"{self.errors} mismatches, see the log"
         assert not self.expected and not self.pending, "pixels left over"
+        if not deadlines_judged_apart():
+            assert not self.release.misses, f"{len(self.release.misses)} pixels past their deadline"
 
 
 async def start(dut, seed):
@@ -566,6 +602,8 @@ async def load_both(bench, density=0.15):
     bench.queue_bad_table(0, bits[0])
     bench.queue_bad_table(1, bits[1])
     await bench.drain()
+    if bench.release.pass_delay is None:
+        await bench.measure_pass_delay()
 
 
 # TESTS
@@ -596,6 +634,7 @@ async def mode_off(dut):
     latencies = {r["out_at"] - r["accepted_at"] for r in bench.records[first:]}
     dut._log.info("pass-through delay %s cycles", sorted(latencies))
     assert len(latencies) == 1, f"pass-through delay varies: {sorted(latencies)} cycles"
+    assert latencies == {bench.release.pass_delay}, "pass-through delay differs from the probe's"
     bench.assert_clean("mode off")
 
 
@@ -784,7 +823,8 @@ async def due_release_in_pauses(dut):
 @cocotb.test()
 async def release_checker_scripted(dut):
     """The release check on scripted units: releases as early or as late as allowed pass, and a
-    release before the earliest point or a due pixel held through a pause fail."""
+    release before the earliest point, a due pixel held through a pause or a pixel one cycle past
+    its deadline fail."""
     dut._log.info("scripted units, no stimulus to the DUT")
     views = [(8, 8, True), (1, 4, True), (4, 11, True), (6, 6, False), (3, 1, True), (4, 7, True),
              (8, 3, True), (2, 9, True)]
@@ -817,3 +857,43 @@ async def release_checker_scripted(dut):
     assert any("before pixel" in text for text in too_early), "a release one cycle early passed"
     held, _, _ = scripted_run(views, lambda earliest, latest, own: latest + 40, gaps)
     assert any("still held" in text for text in held), "a due pixel held through a pause passed"
+
+    # A pipeline unit that stops while the output is not ready meets every deadline, and the same
+    # unit with any one pixel held a cycle longer misses that pixel's.
+    stall_rng = random.Random(SEED + 7)
+    stalls = {cycle for cycle in range(1, 400) if stall_rng.randrange(100) < 30}
+    bounds = ReleaseChecker(0)
+    scripted_arrivals(views, bounds, gaps)
+    for pass_delay in (1, 3):
+        errors, arrivals, on_time = pipeline_run(views, pass_delay, stalls, gaps)
+        assert not errors, f"pass delay {pass_delay}: on-time releases refused: {errors[:3]}"
+        stretched = 0
+        one_late = 0
+        for index, leave in enumerate(on_time):
+            _, latest = bounds.bounds[index]
+            if leave > arrivals[latest] + pass_delay and (index == 0 or leave > on_time[index - 1] + 1):
+                stretched += 1
+            errors, _, leaves = pipeline_run(views, pass_delay, stalls, gaps, late={index})
+            assert leaves[:index] == on_time[:index] and leaves[index] > leave, leaves
+            one_late += leaves[index] == leave + 1
+            assert any(text.startswith(f"pixel {index} still held") for text in errors), \
+                f"pass delay {pass_delay}: pixel {index} left at cycle {leaves[index]}, after its " \
+                f"deadline {leave}, and passed"
+        dut._log.info("pass delay %d: %d of %d pixels one cycle late, %d deadlines stretched by a stall",
+                      pass_delay, one_late, len(on_time), stretched)
+        assert stretched > 0 and one_late > len(on_time) // 2
+
+
+@cocotb.test()
+async def release_deadlines(dut):
+    """Every pixel of the tests before left by its deadline: the pass delay after the arrival of
+    its latest point, counted in cycles with the output ready, or the first ready cycle after the
+    pixel before it left."""
+    timed = sum(checker.timed for checker in CHECKERS)
+    misses = [text for checker in CHECKERS for text in checker.misses]
+    dut._log.info("%d pixels held to a deadline by %d tests, %d past it", timed, len(CHECKERS),
+                  len(misses))
+    for text in misses[:MAX_ERRORS_SHOWN]:
+        dut._log.error("%s", text)
+    assert timed > 0, "no pixel was held to a deadline"
+    assert not misses, f"{len(misses)} of {timed} pixels left after their deadline"
