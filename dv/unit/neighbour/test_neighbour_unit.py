@@ -531,6 +531,10 @@ class Bench:
         self.inflight_copy[record["copy"]] -= 1
 
     # PHASES
+    def traffic(self, valid_percent, ready_percent):
+        self.valid_percent = valid_percent
+        self.ready_percent = ready_percent
+
     async def measure_pass_delay(self):
         """Pass one pixel of a view with charge sharing off through the empty unit, with the output
         ready, and hold every later pixel to its delay from the arrival of its latest point."""
@@ -606,16 +610,24 @@ async def load_both(bench, density=0.15):
         await bench.measure_pass_delay()
 
 
+async def loaded(dut, offset, density, traffic, modes=()):
+    """A bench with both BAD copies loaded, epoch e on copy e in modes[e] where given, and the
+    valid and ready percentages of traffic."""
+    bench = await start(dut, SEED + offset)
+    await load_both(bench, density)
+    for epoch, mode in enumerate(modes):
+        await bench.set_epoch(epoch, mode, epoch)
+    bench.traffic(*traffic)
+    return bench
+
+
 # TESTS
 @cocotb.test()
 async def mode_off(dut):
     """Charge sharing off: pixels pass with their bad bit, one a cycle when nothing stalls."""
-    bench = await start(dut, SEED)
+    bench = await loaded(dut, 0, 0.3, (70, 60))
     rng = bench.rng
-    await load_both(bench, 0.3)
     bench.select_bad = [1, 0]
-    bench.valid_percent = 70
-    bench.ready_percent = 60
     for _ in range(30):
         await bench.queue_view(random_view(rng, bench.build, rng.randrange(2), wide_percent=30))
     await bench.drain()
@@ -641,12 +653,9 @@ async def mode_off(dut):
 @cocotb.test()
 async def mode_on(dut):
     """Charge sharing on: random views, bad pixels and pads, both epochs with their own copies."""
-    bench = await start(dut, SEED + 1)
+    bench = await loaded(dut, 1, 0.15, (70, 60))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.15)
-    bench.valid_percent = 70
-    bench.ready_percent = 60
     phases = [((1, 0), (1, 1)), ((1, 1), (0, 1)), ((0, 1), (1, 0)), ((1, 1), (1, 0))]
     for (copy0, copy1), (mode0, mode1) in phases:
         await bench.set_epoch(0, mode0, copy0)
@@ -675,12 +684,9 @@ async def mode_on(dut):
 @cocotb.test()
 async def mode_changes(dut):
     """Back-to-back views whose epochs differ in mode: on then off, off then on, on with wide rows."""
-    bench = await start(dut, SEED + 2)
+    bench = await loaded(dut, 2, 0.1, (90, 70))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    bench.valid_percent = 90
-    bench.ready_percent = 70
     # views alternate epochs, so two different neighbours in the sequence are a mode change
     sequence = (1, 0, 0, 1, 1, 1, 0, 1)
     for n in range(48):
@@ -697,14 +703,10 @@ async def mode_changes(dut):
 @cocotb.test()
 async def flush_next_view(dut):
     """The next view arrives while the last row of a view is flushed and the output is stalled."""
-    bench = await start(dut, SEED + 3)
+    bench = await loaded(dut, 3, 0.1, (95, 80), modes=(1,))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    await bench.set_epoch(0, 1, 0)
     await bench.set_epoch(1, rng.randrange(2), 1)
-    bench.valid_percent = 95
-    bench.ready_percent = 80
     views = []
     for n in range(24):
         epoch = 0 if n % 3 else 1
@@ -729,14 +731,9 @@ async def flush_next_view(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset with rows held, then a clean run with new tables."""
-    bench = await start(dut, SEED + 4)
+    bench = await loaded(dut, 4, 0.1, (90, 20), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 90
-    bench.ready_percent = 20
     row_pixels = build.row_max
     await bench.queue_view(make_view(rng, build, 0, row_pixels, min(build.pixels_max, 3 * row_pixels)))
     await bench.queue_view(make_view(rng, build, 1, row_pixels, min(build.pixels_max, 4 * row_pixels)))
@@ -753,8 +750,7 @@ async def reset_mid_traffic(dut):
     await load_both(bench, 0.2)
     await bench.set_epoch(0, 1, 1)
     await bench.set_epoch(1, 0, 0)
-    bench.valid_percent = 70
-    bench.ready_percent = 60
+    bench.traffic(70, 60)
     for _ in range(16):
         await bench.queue_view(random_view(rng, build, rng.randrange(2)))
     await bench.drain()
@@ -764,13 +760,9 @@ async def reset_mid_traffic(dut):
 @cocotb.test()
 async def throughput_mode_on(dut):
     """Charge sharing on and the output always ready: at most 4 cycles a pixel over a long view."""
-    bench = await start(dut, SEED + 5)
+    bench = await loaded(dut, 5, 0.05, (100, 100), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.05)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 100
     bench.force_ready = True
     views = []
     for epoch, row_pixels in ((0, build.row_max), (1, build.row_max // 2 + 1), (0, build.row_max)):
@@ -799,14 +791,9 @@ async def throughput_mode_on(dut):
 @cocotb.test()
 async def due_release_in_pauses(dut):
     """Input pauses inside views: every pixel whose latest point has arrived leaves during the pause."""
-    bench = await start(dut, SEED + 6)
+    bench = await loaded(dut, 6, 0.15, (90, 70), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.15)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 90
-    bench.ready_percent = 70
     pause = bench.release.quiet_limit + 20
     for _ in range(12):
         view = random_view(rng, build, rng.randrange(2), wide_percent=0, max_rows=4)
