@@ -490,6 +490,13 @@ Its behaviour is seen at the ports as follows:
   than the arrival of pixel min(p + ROW_PIXELS + 1, PPV - 1). When the last
   pixel of a view (a pad included) reaches the unit, every pixel that it
   still holds for the view is released without waiting for the next view.
+* Counted in cycles with the output ready, a released pixel leaves no later
+  than 9 cycles after the arrival that released it, or 6 cycles after the
+  pixel before it left if that is later. The 9 cycles are reached by the
+  first pixel of a view of one row, and the 6 by a view of one pixel or one
+  row that follows the flush of a view with charge sharing. With the output
+  ready in every cycle, a flushed row otherwise leaves one pixel every 2
+  cycles, and 4 across a row boundary.
 * The first row of the next view is accepted while the last rows of a view
   are released. With the output not stalled, it waits only where a new
   pixel would overwrite a line-buffer entry that a held pixel still needs.

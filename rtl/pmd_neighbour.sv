@@ -824,6 +824,8 @@ module pmd_neighbour
   corr_pixel_t arrival_q[ARRIVAL_DEPTH];
   logic arrival_due_q[ARRIVAL_DEPTH];
   int unsigned arrival_cycle_q[ARRIVAL_DEPTH];  // cycle in which it became due
+  int unsigned arrival_ready_q[ARRIVAL_DEPTH];  // ready cycles up to that one
+  logic arrival_held_q[ARRIVAL_DEPTH];
   int unsigned arrived_q;
   int unsigned departed_q;
   int unsigned cycle_q;
@@ -837,6 +839,9 @@ module pmd_neighbour
   int unsigned latency_allowance_q;  // DUE_LATENCY_STALLS times the same
   int unsigned wait_allowance;
   int unsigned latency_allowance;
+  int unsigned ready_seen_q;  // cycles with the output ready since reset
+  int unsigned ready_seen;
+  int unsigned leave_ready_q;  // ready cycles up to the last output handshake
   logic in_correct;
   // The check compares the tag and starved bits only, as the proof does.
   // verilator lint_off UNUSEDSIGNAL
@@ -847,6 +852,7 @@ module pmd_neighbour
       !in_data_i.tag.wide;
   assign row_pixels = in_data_i.tag.view_first ? 0 : row_pixels_q;
   assign departing = arrival_q[departed_q%ARRIVAL_DEPTH];
+  assign ready_seen = out_ready_i ? ready_seen_q + 1 : ready_seen_q;
   assign stall_seen = (out_valid_o && !out_ready_i && stall_run_q >= stall_max_q) ?
       stall_run_q + 1 : stall_max_q;
 
@@ -866,8 +872,11 @@ module pmd_neighbour
       wait_run_q          <= 0;
       wait_allowance_q    <= 0;
       latency_allowance_q <= 0;
+      ready_seen_q        <= 0;
+      leave_ready_q       <= 0;
     end else begin
       cycle_q             <= cycle_q + 1;
+      ready_seen_q        <= ready_seen;
       stall_run_q         <= (out_valid_o && !out_ready_i) ? stall_run_q + 1 : 0;
       stall_max_q         <= stall_seen;
       wait_run_q          <= (in_valid_i && !in_ready_o) ? wait_run_q + 1 : 0;
@@ -879,6 +888,8 @@ module pmd_neighbour
         arrival_q[arrived_q%ARRIVAL_DEPTH] <= in_data_i;
         arrival_due_q[arrived_q%ARRIVAL_DEPTH] <= !in_correct || in_data_i.tag.view_last;
         arrival_cycle_q[arrived_q%ARRIVAL_DEPTH] <= cycle_q;
+        arrival_ready_q[arrived_q%ARRIVAL_DEPTH] <= ready_seen;
+        arrival_held_q[arrived_q%ARRIVAL_DEPTH] <= in_correct;
         if (in_data_i.tag.row_end && row_pixels == 0) begin
           row_pixels_q <= int'(in_data_i.tag.index) + 1;
         end else if (in_data_i.tag.view_first) begin
@@ -892,12 +903,14 @@ module pmd_neighbour
               row_pixels + 1))) begin
             arrival_due_q[n%ARRIVAL_DEPTH]   <= 1'b1;
             arrival_cycle_q[n%ARRIVAL_DEPTH] <= cycle_q;
+            arrival_ready_q[n%ARRIVAL_DEPTH] <= ready_seen;
           end
         end
       end
 
       if (out_take) begin
-        departed_q <= departed_q + 1;
+        departed_q    <= departed_q + 1;
+        leave_ready_q <= ready_seen;
       end
     end
   end
@@ -942,6 +955,26 @@ module pmd_neighbour
         "pixel %0d left %0d cycles after it was due",
         departing.tag.index,
         cycle_q - arrival_cycle_q[departed_q%ARRIVAL_DEPTH]
+    );
+
+  // RELEASE DEADLINE
+  // Counted in cycles with the output ready, a held pixel leaves within RELEASE_DELAY of the
+  // handshake that made it due, or within RELEASE_GAP of the pixel before it if that is later.
+  localparam int unsigned RELEASE_DELAY = 9;
+  localparam int unsigned RELEASE_GAP = 6;
+
+  release_deadline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && arrival_held_q[departed_q%ARRIVAL_DEPTH] &&
+      arrival_due_q[departed_q%ARRIVAL_DEPTH] |->
+      ready_seen - arrival_ready_q[departed_q%ARRIVAL_DEPTH] <= RELEASE_DELAY ||
+      (departed_q != 0 && ready_seen - leave_ready_q <= RELEASE_GAP))
+  else
+    $error(
+        "pixel %0d left %0d ready cycles after it was due and %0d after the pixel before",
+        $sampled(departing.tag.index),
+        $sampled(ready_seen - arrival_ready_q[departed_q%ARRIVAL_DEPTH]),
+        $sampled(ready_seen - leave_ready_q)
     );
 
 `endif
