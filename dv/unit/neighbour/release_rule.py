@@ -2,6 +2,11 @@ from bisect import bisect_right
 
 from pmd_model import arith
 
+# Deadline of a pixel held for charge sharing, in cycles with the output ready: its delay after
+# the release and its gap after the pixel before, as Run-time modes in the specification states.
+RELEASE_DELAY = 9
+RELEASE_GAP = 6
+
 
 def release_window(p, row_pixels, ppv):
     """(earliest, latest) of pixel p of a view with charge sharing in effect, as pixel indices.
@@ -17,19 +22,21 @@ class ReleaseChecker:
     """Holds every pixel between the window bounds of its view.
 
     A pixel may leave only in a cycle after the arrival of its earliest point. The arrival of its
-    latest point releases it, and from there it must leave within the pass delay, counted in
-    cycles with the output ready, and in the first ready cycle after the pixel before it left if
-    that is later. The pass delay is the fixed delay of a pixel that passes an empty unit with
-    the output ready, and with pass_delay None this deadline is not checked. A missed deadline
-    goes into misses, apart from the other errors. A due pixel must also have left before the
-    input has been idle with the output ready for quiet_limit cycles in a row. A pixel of a view with charge sharing off has itself as both points. Indices are
-    global, counted over every pixel sent since reset.
+    latest point releases it, and from there it must leave within a delay, counted in cycles with
+    the output ready, or within a gap after the pixel before it left if that is later. A held
+    pixel has RELEASE_DELAY and RELEASE_GAP. A pixel of a view with charge sharing off has itself
+    as both points, the pass delay and a gap of one cycle. The pass delay is the fixed delay of a
+    pixel that passes an empty unit with the output ready, and with pass_delay None no deadline
+    is checked. A missed deadline goes into misses, apart from the other errors. A due pixel must
+    also have left before the input has been idle with the output ready for quiet_limit cycles
+    in a row. Indices are global, counted over every pixel sent since reset.
     """
 
     def __init__(self, quiet_limit, pass_delay=None):
         self.quiet_limit = quiet_limit
         self.pass_delay = pass_delay
         self.bounds = {}
+        self.held = set()
         self.arrived = {}
         self.inside = []
         self.quiet = 0
@@ -40,15 +47,17 @@ class ReleaseChecker:
         self.misses = []
         self.timed = 0
 
-    def expect(self, index, earliest=None, latest=None):
+    def expect(self, index, earliest=None, latest=None, held=False):
         self.bounds[index] = (index if earliest is None else earliest,
                               index if latest is None else latest)
+        if held:
+            self.held.add(index)
 
     def expect_view(self, base, row_pixels, ppv, correct):
         for p in range(ppv):
             if correct:
                 earliest, latest = release_window(p, row_pixels, ppv)
-                self.expect(base + p, base + earliest, base + latest)
+                self.expect(base + p, base + earliest, base + latest, held=True)
             else:
                 self.expect(base + p)
 
@@ -74,24 +83,33 @@ class ReleaseChecker:
         position = bisect_right(self.ready_cycles, cycle) + count - 1
         return self.ready_cycles[position] if position < len(self.ready_cycles) else None
 
+    def limits(self, index):
+        """(delay, gap) of the pixel in ready cycles, None while the pass delay is unknown."""
+        if self.pass_delay is None:
+            return None
+        if index in self.held:
+            return RELEASE_DELAY, RELEASE_GAP
+        return self.pass_delay, 1
+
     def deadline(self, index):
         """(cycle by which the pixel must have left, why), None while it cannot be told yet."""
         _, latest = self.bounds[index]
-        if self.pass_delay is None or latest not in self.arrived:
+        limits = self.limits(index)
+        if limits is None or latest not in self.arrived:
             return None
+        delay, gap = limits
         release = self.arrived[latest]
-        cycle = self.ready_after(release, self.pass_delay)
+        cycle = self.ready_after(release, delay)
         if cycle is None:
             return None
-        why = (f"pixel {latest} arrived at cycle {release}, {self.pass_delay} ready cycles of pass "
-               "delay")
+        why = f"pixel {latest} arrived at cycle {release}, {delay} ready cycles of delay"
         if self.last_leave is not None:
-            behind = self.ready_after(self.last_leave, 1)
+            behind = self.ready_after(self.last_leave, gap)
             if behind is None:
                 return None
             if behind > cycle:
                 cycle = behind
-                why = f"the pixel before left at cycle {self.last_leave}"
+                why = f"the pixel before left at cycle {self.last_leave}, {gap} ready cycles of gap"
         return cycle, why
 
     def end_cycle(self, cycle, ready, offered):
@@ -124,6 +142,7 @@ class ReleaseChecker:
 
     def reset(self):
         self.bounds.clear()
+        self.held.clear()
         self.arrived.clear()
         self.inside.clear()
         self.flagged.clear()
@@ -183,16 +202,21 @@ def scripted_run(views, release, gaps=None, quiet_limit=20):
 
 
 def pipeline_run(views, pass_delay, stalls, gaps=None, late=(), quiet_limit=200):
-    """A scripted unit built as a pipeline of pass_delay stages that all stop while the output
-    is not ready. A pixel enters it at the arrival of its latest point and the pixels leave in
-    order, one a cycle. Each pixel in late stays one more cycle at the output. Returns the
-    checker's errors, the arrival cycles and the leaving cycles."""
+    """A scripted unit whose stages all stop while the output is not ready. A pixel enters at
+    the arrival of its latest point, moves through RELEASE_DELAY stages if held and pass_delay
+    otherwise, and leaves in order once the pixel before it has been gone for RELEASE_GAP moving
+    cycles if held and one otherwise. Each pixel in late stays one more cycle at the output.
+    Returns the checker's errors, the arrival cycles and the leaving cycles."""
     checker = ReleaseChecker(quiet_limit, pass_delay)
     arrivals = scripted_arrivals(views, checker, gaps)
     count = len(arrivals)
     entry = [arrivals[checker.bounds[index][1]] for index in range(count)]
+    held = [correct for _, ppv, correct in views for _ in range(ppv)]
+    delay = [RELEASE_DELAY if h else pass_delay for h in held]
+    gap = [RELEASE_GAP if h else 1 for h in held]
     leaves = []
     stage = {}
+    since = None  # moving cycles since the last pixel left
     held_once = set()
     cycle = 0
     while len(leaves) < count:
@@ -203,13 +227,16 @@ def pipeline_run(views, pass_delay, stalls, gaps=None, late=(), quiet_limit=200)
                 stage[index] = 0
         if moving:
             for index in stage:
-                stage[index] = min(stage[index] + 1, pass_delay)
+                stage[index] = min(stage[index] + 1, delay[index])
+            if since is not None:
+                since += 1
         head = len(leaves)
-        if moving and stage.get(head) == pass_delay:
+        if moving and stage.get(head) == delay[head] and (since is None or since >= gap[head]):
             if head in late and head not in held_once:
                 held_once.add(head)
             else:
                 leaves.append(cycle)
                 del stage[head]
+                since = 0
     errors = replay(checker, arrivals, leaves, stalls, extra=quiet_limit)
     return errors, arrivals, leaves

@@ -1,13 +1,15 @@
 import os
 import random
 import re
+from bisect import bisect_right
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from release_rule import ReleaseChecker, pipeline_run, release_window, scripted_arrivals, scripted_run
+from release_rule import (RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run, release_window,
+                          scripted_arrivals, scripted_run)
 
 SEED = int(os.environ.get("PMD_SEED", "20261220"))
 CORR_W = 20
@@ -537,7 +539,7 @@ class Bench:
 
     async def measure_pass_delay(self):
         """Pass one pixel of a view with charge sharing off through the empty unit, with the output
-        ready, and hold every later pixel to its delay from the arrival of its latest point."""
+        ready, and from then on hold every pixel to its deadline."""
         # The probe draws from a generator of its own, so that the tests keep their stimulus.
         stream = self.rng
         self.rng = random.Random(SEED - 1)
@@ -846,36 +848,51 @@ async def release_checker_scripted(dut):
     assert any("still held" in text for text in held), "a due pixel held through a pause passed"
 
     # A pipeline unit that stops while the output is not ready meets every deadline, and the same
-    # unit with any one pixel held a cycle longer misses that pixel's.
+    # unit with any one pixel held a cycle longer misses that pixel's. Pauses in the input let
+    # held pixels fall due by their delay as well as by their gap.
+    pauses = {index: 40 for index in range(2, 49, 4)}
     stall_rng = random.Random(SEED + 7)
-    stalls = {cycle for cycle in range(1, 400) if stall_rng.randrange(100) < 30}
+    stalls = {cycle for cycle in range(1, 1000) if stall_rng.randrange(100) < 30}
+    moving = [cycle for cycle in range(1, 2000) if cycle not in stalls]
     bounds = ReleaseChecker(0)
-    scripted_arrivals(views, bounds, gaps)
+    scripted_arrivals(views, bounds, pauses)
     for pass_delay in (1, 3):
-        errors, arrivals, on_time = pipeline_run(views, pass_delay, stalls, gaps)
+        errors, arrivals, on_time = pipeline_run(views, pass_delay, stalls, pauses)
         assert not errors, f"pass delay {pass_delay}: on-time releases refused: {errors[:3]}"
         stretched = 0
         one_late = 0
+        paced = {"delay": 0, "gap": 0}
         for index, leave in enumerate(on_time):
             _, latest = bounds.bounds[index]
-            if leave > arrivals[latest] + pass_delay and (index == 0 or leave > on_time[index - 1] + 1):
+            held = index in bounds.held
+            delay, gap = (RELEASE_DELAY, RELEASE_GAP) if held else (pass_delay, 1)
+            by_delay = moving[bisect_right(moving, arrivals[latest]) + delay - 1]
+            by_gap = moving[bisect_right(moving, on_time[index - 1]) + gap - 1] if index else 0
+            assert leave == max(by_delay, by_gap), (index, leave, by_delay, by_gap)
+            if held:
+                paced["gap" if by_gap > by_delay else "delay"] += 1
+            behind = on_time[index - 1] + gap if index else 0
+            if leave > arrivals[latest] + delay and leave > behind:
                 stretched += 1
-            errors, _, leaves = pipeline_run(views, pass_delay, stalls, gaps, late={index})
+            errors, _, leaves = pipeline_run(views, pass_delay, stalls, pauses, late={index})
             assert leaves[:index] == on_time[:index] and leaves[index] > leave, leaves
             one_late += leaves[index] == leave + 1
             assert any(text.startswith(f"pixel {index} still held") for text in errors), \
                 f"pass delay {pass_delay}: pixel {index} left at cycle {leaves[index]}, after its " \
                 f"deadline {leave}, and passed"
-        dut._log.info("pass delay %d: %d of %d pixels one cycle late, %d deadlines stretched by a stall",
-                      pass_delay, one_late, len(on_time), stretched)
+        dut._log.info("pass delay %d: %d of %d pixels one cycle late, %d deadlines stretched by a "
+                      "stall, held pixels due by their delay %d, by their gap %d", pass_delay,
+                      one_late, len(on_time), stretched, paced["delay"], paced["gap"])
         assert stretched > 0 and one_late > len(on_time) // 2
+        assert paced["delay"] > 0 and paced["gap"] > 0, paced
 
 
 @cocotb.test()
 async def release_deadlines(dut):
-    """Every pixel of the tests before left by its deadline: the pass delay after the arrival of
-    its latest point, counted in cycles with the output ready, or the first ready cycle after the
-    pixel before it left."""
+    """Every pixel of the tests before left by its deadline, counted in cycles with the output
+    ready: a held pixel RELEASE_DELAY after the arrival of its latest point or RELEASE_GAP after
+    the pixel before it left, whichever is later, and any other pixel the pass delay after its
+    arrival or one cycle after the pixel before it."""
     timed = sum(checker.timed for checker in CHECKERS)
     misses = [text for checker in CHECKERS for text in checker.misses]
     dut._log.info("%d pixels held to a deadline by %d tests, %d past it", timed, len(CHECKERS),
