@@ -1,12 +1,15 @@
 import os
 import random
+import re
+from bisect import bisect_right
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from release_rule import ReleaseChecker, release_window, scripted_run
+from release_rule import (RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run, release_window,
+                          scripted_arrivals, scripted_run)
 
 SEED = int(os.environ.get("PMD_SEED", "20261220"))
 CORR_W = 20
@@ -18,6 +21,9 @@ OTHER_TABLES = (0, 1, 3, 4)
 COUNT_MAX = (1 << CORR_W) - 1
 IDLE_LIMIT = 4000  # cycles without a handshake while pixels are left
 MAX_ERRORS_SHOWN = 12
+
+# Every release checker of the run, read by the release_deadlines case at the end.
+CHECKERS = []
 
 
 class Build:
@@ -36,6 +42,12 @@ class Build:
 
 
 # REFERENCE
+def deadlines_judged_apart():
+    """Whether the release_deadlines case runs after the others, which the test filter decides."""
+    pattern = os.environ.get("COCOTB_TEST_FILTER")
+    return not pattern or re.search(pattern, f"{__name__}.release_deadlines") is not None
+
+
 def quiet_limit(build):
     """Idle cycles with the output ready after which no due pixel may still be held."""
     return 8 * (build.row_max + 2) + 100
@@ -258,6 +270,8 @@ class Bench:
         self.pause_until = 0
         self.pause_triggers = {}
         self.release = ReleaseChecker(quiet_limit(build))
+        CHECKERS.append(self.release)
+        self.misses_shown = 0
         self.quiet_checks = 0
         self.cycle = 0
         self.last_progress = 0
@@ -452,10 +466,12 @@ class Bench:
             self.presented = None
         if ready and int(dut.out_valid_o.value):
             self.check_output()
-        idle = not offered and ready
-        for text in self.release.end_cycle(self.cycle, idle):
+        for text in self.release.end_cycle(self.cycle, ready, offered):
             self.error(text)
-        if idle and self.release.quiet == self.release.quiet_limit:
+        for text in self.release.misses[self.misses_shown:MAX_ERRORS_SHOWN]:
+            self.dut._log.error("deadline: %s", text)
+        self.misses_shown = len(self.release.misses)
+        if ready and not offered and self.release.quiet == self.release.quiet_limit:
             self.quiet_checks += 1
         await RisingEdge(dut.clk_i)
 
@@ -517,6 +533,28 @@ class Bench:
         self.inflight_copy[record["copy"]] -= 1
 
     # PHASES
+    def traffic(self, valid_percent, ready_percent):
+        self.valid_percent = valid_percent
+        self.ready_percent = ready_percent
+
+    async def measure_pass_delay(self):
+        """Pass one pixel of a view with charge sharing off through the empty unit, with the output
+        ready, and from then on hold every pixel to its deadline."""
+        # The probe draws from a generator of its own, so that the tests keep their stimulus.
+        stream = self.rng
+        self.rng = random.Random(SEED - 1)
+        self.force_ready = True
+        probe = make_view(self.rng, self.build, 0, 1, 1)
+        await self.queue_view(probe)
+        assert not probe.correct, "the probe needs epoch 0 with charge sharing off"
+        await self.drain()
+        self.force_ready = False
+        self.rng = stream
+        record = self.records.pop()
+        self.accept_cycles.clear()
+        self.release.pass_delay = record["out_at"] - record["accepted_at"]
+        self.dut._log.info("pass delay %d cycles", self.release.pass_delay)
+
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.step()
@@ -547,9 +585,13 @@ class Bench:
             await self.drain()
 
     def assert_clean(self, what):
-        self.dut._log.info("%s: %d pixels checked, %d errors", what, self.checked, self.errors)
+        self.dut._log.info("%s: %d pixels checked, %d errors, %d of %d pixels past their deadline",
+                           what, self.checked, self.errors, len(self.release.misses),
+                           self.release.timed)
         assert self.errors == 0, f"{self.errors} mismatches, see the log"
         assert not self.expected and not self.pending, "pixels left over"
+        if not deadlines_judged_apart():
+            assert not self.release.misses, f"{len(self.release.misses)} pixels past their deadline"
 
 
 async def start(dut, seed):
@@ -566,18 +608,28 @@ async def load_both(bench, density=0.15):
     bench.queue_bad_table(0, bits[0])
     bench.queue_bad_table(1, bits[1])
     await bench.drain()
+    if bench.release.pass_delay is None:
+        await bench.measure_pass_delay()
+
+
+async def loaded(dut, offset, density, traffic, modes=()):
+    """A bench with both BAD copies loaded, epoch e on copy e in modes[e] where given, and the
+    valid and ready percentages of traffic."""
+    bench = await start(dut, SEED + offset)
+    await load_both(bench, density)
+    for epoch, mode in enumerate(modes):
+        await bench.set_epoch(epoch, mode, epoch)
+    bench.traffic(*traffic)
+    return bench
 
 
 # TESTS
 @cocotb.test()
 async def mode_off(dut):
     """Charge sharing off: pixels pass with their bad bit, one a cycle when nothing stalls."""
-    bench = await start(dut, SEED)
+    bench = await loaded(dut, 0, 0.3, (70, 60))
     rng = bench.rng
-    await load_both(bench, 0.3)
     bench.select_bad = [1, 0]
-    bench.valid_percent = 70
-    bench.ready_percent = 60
     for _ in range(30):
         await bench.queue_view(random_view(rng, bench.build, rng.randrange(2), wide_percent=30))
     await bench.drain()
@@ -596,18 +648,16 @@ async def mode_off(dut):
     latencies = {r["out_at"] - r["accepted_at"] for r in bench.records[first:]}
     dut._log.info("pass-through delay %s cycles", sorted(latencies))
     assert len(latencies) == 1, f"pass-through delay varies: {sorted(latencies)} cycles"
+    assert latencies == {bench.release.pass_delay}, "pass-through delay differs from the probe's"
     bench.assert_clean("mode off")
 
 
 @cocotb.test()
 async def mode_on(dut):
     """Charge sharing on: random views, bad pixels and pads, both epochs with their own copies."""
-    bench = await start(dut, SEED + 1)
+    bench = await loaded(dut, 1, 0.15, (70, 60))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.15)
-    bench.valid_percent = 70
-    bench.ready_percent = 60
     phases = [((1, 0), (1, 1)), ((1, 1), (0, 1)), ((0, 1), (1, 0)), ((1, 1), (1, 0))]
     for (copy0, copy1), (mode0, mode1) in phases:
         await bench.set_epoch(0, mode0, copy0)
@@ -636,12 +686,9 @@ async def mode_on(dut):
 @cocotb.test()
 async def mode_changes(dut):
     """Back-to-back views whose epochs differ in mode: on then off, off then on, on with wide rows."""
-    bench = await start(dut, SEED + 2)
+    bench = await loaded(dut, 2, 0.1, (90, 70))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    bench.valid_percent = 90
-    bench.ready_percent = 70
     # views alternate epochs, so two different neighbours in the sequence are a mode change
     sequence = (1, 0, 0, 1, 1, 1, 0, 1)
     for n in range(48):
@@ -658,14 +705,10 @@ async def mode_changes(dut):
 @cocotb.test()
 async def flush_next_view(dut):
     """The next view arrives while the last row of a view is flushed and the output is stalled."""
-    bench = await start(dut, SEED + 3)
+    bench = await loaded(dut, 3, 0.1, (95, 80), modes=(1,))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    await bench.set_epoch(0, 1, 0)
     await bench.set_epoch(1, rng.randrange(2), 1)
-    bench.valid_percent = 95
-    bench.ready_percent = 80
     views = []
     for n in range(24):
         epoch = 0 if n % 3 else 1
@@ -690,14 +733,9 @@ async def flush_next_view(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset with rows held, then a clean run with new tables."""
-    bench = await start(dut, SEED + 4)
+    bench = await loaded(dut, 4, 0.1, (90, 20), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.1)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 90
-    bench.ready_percent = 20
     row_pixels = build.row_max
     await bench.queue_view(make_view(rng, build, 0, row_pixels, min(build.pixels_max, 3 * row_pixels)))
     await bench.queue_view(make_view(rng, build, 1, row_pixels, min(build.pixels_max, 4 * row_pixels)))
@@ -714,8 +752,7 @@ async def reset_mid_traffic(dut):
     await load_both(bench, 0.2)
     await bench.set_epoch(0, 1, 1)
     await bench.set_epoch(1, 0, 0)
-    bench.valid_percent = 70
-    bench.ready_percent = 60
+    bench.traffic(70, 60)
     for _ in range(16):
         await bench.queue_view(random_view(rng, build, rng.randrange(2)))
     await bench.drain()
@@ -725,13 +762,9 @@ async def reset_mid_traffic(dut):
 @cocotb.test()
 async def throughput_mode_on(dut):
     """Charge sharing on and the output always ready: at most 4 cycles a pixel over a long view."""
-    bench = await start(dut, SEED + 5)
+    bench = await loaded(dut, 5, 0.05, (100, 100), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.05)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 100
     bench.force_ready = True
     views = []
     for epoch, row_pixels in ((0, build.row_max), (1, build.row_max // 2 + 1), (0, build.row_max)):
@@ -760,14 +793,9 @@ async def throughput_mode_on(dut):
 @cocotb.test()
 async def due_release_in_pauses(dut):
     """Input pauses inside views: every pixel whose latest point has arrived leaves during the pause."""
-    bench = await start(dut, SEED + 6)
+    bench = await loaded(dut, 6, 0.15, (90, 70), modes=(1, 1))
     rng = bench.rng
     build = bench.build
-    await load_both(bench, 0.15)
-    await bench.set_epoch(0, 1, 0)
-    await bench.set_epoch(1, 1, 1)
-    bench.valid_percent = 90
-    bench.ready_percent = 70
     pause = bench.release.quiet_limit + 20
     for _ in range(12):
         view = random_view(rng, build, rng.randrange(2), wide_percent=0, max_rows=4)
@@ -784,7 +812,8 @@ async def due_release_in_pauses(dut):
 @cocotb.test()
 async def release_checker_scripted(dut):
     """The release check on scripted units: releases as early or as late as allowed pass, and a
-    release before the earliest point or a due pixel held through a pause fail."""
+    release before the earliest point, a due pixel held through a pause or a pixel one cycle past
+    its deadline fail."""
     dut._log.info("scripted units, no stimulus to the DUT")
     views = [(8, 8, True), (1, 4, True), (4, 11, True), (6, 6, False), (3, 1, True), (4, 7, True),
              (8, 3, True), (2, 9, True)]
@@ -817,3 +846,58 @@ async def release_checker_scripted(dut):
     assert any("before pixel" in text for text in too_early), "a release one cycle early passed"
     held, _, _ = scripted_run(views, lambda earliest, latest, own: latest + 40, gaps)
     assert any("still held" in text for text in held), "a due pixel held through a pause passed"
+
+    # A pipeline unit that stops while the output is not ready meets every deadline, and the same
+    # unit with any one pixel held a cycle longer misses that pixel's. Pauses in the input let
+    # held pixels fall due by their delay as well as by their gap.
+    pauses = {index: 40 for index in range(2, 49, 4)}
+    stall_rng = random.Random(SEED + 7)
+    stalls = {cycle for cycle in range(1, 1000) if stall_rng.randrange(100) < 30}
+    moving = [cycle for cycle in range(1, 2000) if cycle not in stalls]
+    bounds = ReleaseChecker(0)
+    scripted_arrivals(views, bounds, pauses)
+    for pass_delay in (1, 3):
+        errors, arrivals, on_time = pipeline_run(views, pass_delay, stalls, pauses)
+        assert not errors, f"pass delay {pass_delay}: on-time releases refused: {errors[:3]}"
+        stretched = 0
+        one_late = 0
+        paced = {"delay": 0, "gap": 0}
+        for index, leave in enumerate(on_time):
+            _, latest = bounds.bounds[index]
+            held = index in bounds.held
+            delay, gap = (RELEASE_DELAY, RELEASE_GAP) if held else (pass_delay, 1)
+            by_delay = moving[bisect_right(moving, arrivals[latest]) + delay - 1]
+            by_gap = moving[bisect_right(moving, on_time[index - 1]) + gap - 1] if index else 0
+            assert leave == max(by_delay, by_gap), (index, leave, by_delay, by_gap)
+            if held:
+                paced["gap" if by_gap > by_delay else "delay"] += 1
+            behind = on_time[index - 1] + gap if index else 0
+            if leave > arrivals[latest] + delay and leave > behind:
+                stretched += 1
+            errors, _, leaves = pipeline_run(views, pass_delay, stalls, pauses, late={index})
+            assert leaves[:index] == on_time[:index] and leaves[index] > leave, leaves
+            one_late += leaves[index] == leave + 1
+            assert any(text.startswith(f"pixel {index} still held") for text in errors), \
+                f"pass delay {pass_delay}: pixel {index} left at cycle {leaves[index]}, after its " \
+                f"deadline {leave}, and passed"
+        dut._log.info("pass delay %d: %d of %d pixels one cycle late, %d deadlines stretched by a "
+                      "stall, held pixels due by their delay %d, by their gap %d", pass_delay,
+                      one_late, len(on_time), stretched, paced["delay"], paced["gap"])
+        assert stretched > 0 and one_late > len(on_time) // 2
+        assert paced["delay"] > 0 and paced["gap"] > 0, paced
+
+
+@cocotb.test()
+async def release_deadlines(dut):
+    """Every pixel of the tests before left by its deadline, counted in cycles with the output
+    ready: a held pixel RELEASE_DELAY after the arrival of its latest point or RELEASE_GAP after
+    the pixel before it left, whichever is later, and any other pixel the pass delay after its
+    arrival or one cycle after the pixel before it."""
+    timed = sum(checker.timed for checker in CHECKERS)
+    misses = [text for checker in CHECKERS for text in checker.misses]
+    dut._log.info("%d pixels held to a deadline by %d tests, %d past it", timed, len(CHECKERS),
+                  len(misses))
+    for text in misses[:MAX_ERRORS_SHOWN]:
+        dut._log.error("%s", text)
+    assert timed > 0, "no pixel was held to a deadline"
+    assert not misses, f"{len(misses)} of {timed} pixels left after their deadline"
