@@ -148,6 +148,9 @@ async def test_with_charge_sharing(dut):
 
 
 # SPILLS PAST THE CLAMPS
+# The clamp views are written as four-bin pixels and fitted to the build: a pixel is cut after
+# BINS bins or repeats its last count, and the pixels that must sit in one rate segment are
+# spread over the bins at that total.
 def search(first, last, accept):
     for value in range(first, last):
         if accept(value):
@@ -155,32 +158,60 @@ def search(first, last, accept):
     raise TestbenchError(f"no value in [{first}, {last}) meets the condition")
 
 
-def positive_view(table, shift):
+def fit(counts, bins):
+    return (list(counts) + [counts[-1]] * bins)[:bins]
+
+
+def at_total(total, weights, bins):
+    """Counts of the given total shared by the weights fitted to the build, none above 65,535."""
+    weights = fit(weights, bins)
+    counts = [0] * bins
+    open_bins = list(range(bins))
+    left = total
+    while left and open_bins:
+        share = sum(weights[b] for b in open_bins)
+        for b in list(open_bins):
+            add = min(0xFFFF - counts[b], left * weights[b] // share)
+            counts[b] += add
+        left = total - sum(counts)
+        open_bins = [b for b in open_bins if counts[b] < 0xFFFF]
+        if left and all(left * weights[b] // share == 0 for b in open_bins):
+            for b in open_bins[:left]:
+                counts[b] += 1
+            left = total - sum(counts)
+    if left:
+        raise TestbenchError(f"no pixel of {bins} bins holds a total of {total}")
+    return counts
+
+
+def positive_view(table, shift, bins):
     """Pixels for a table with k = 0.02 in segments 0 to 24, including the two counts of the
     review: (40000, 300, 50, 10) and a raw 65,000 lifted past 65,535."""
     def r(counts, b):
         return spill(counts, table, shift).sums[b]
 
-    pixels = [[40000, 300, 50, 10], [65000, 20000, 1000, 100], [1000, 2000, 65000, 30000],
-              [50000, 0, 0, 0], [0, 0, 0, 0], [3, 1, 0, 2]]
+    pixels = [fit(counts, bins) for counts in ([40000, 300, 50, 10], [65000, 20000, 1000, 100],
+                                               [1000, 2000, 65000, 30000], [50000, 0, 0, 0],
+                                               [0, 0, 0, 0], [3, 1, 0, 2])]
     for target in (65535, 65536, 65537):
-        n0 = search(60000, 65536, lambda n: r([n, 20000, 1000, 100], 0) == target)
-        pixels.append([n0, 20000, 1000, 100])
+        n0 = search(60000, 65536, lambda n: r(fit([n, 20000, 1000, 100], bins), 0) == target)
+        pixels.append(fit([n0, 20000, 1000, 100], bins))
     for target in (-1, 0, 1):
-        n1 = search(0, 2000, lambda n: r([40000, n, 0, 0], 1) == target)
-        pixels.append([40000, n1, 0, 0])
+        n1 = search(0, 2000, lambda n: r(fit([40000, n, 0, 0], bins), 1) == target)
+        pixels.append(fit([40000, n1, 0, 0], bins))
     return pixels
 
 
-def negative_view(table, shift):
+def negative_view(table, shift, bins):
     """Pixels for a table with negative fractions, whose spills lift the bin above them."""
     def r(counts, b):
         return spill(counts, table, shift).sums[b]
 
-    pixels = [[60000, 65000, 1000, 100], [30000, 0, 500, 0], [65535, 65535, 0, 0]]
+    pixels = [fit(counts, bins) for counts in ([60000, 65000, 1000, 100], [30000, 0, 500, 0],
+                                               [65535, 65535, 0, 0])]
     for target in (65535, 65536):
-        n0 = search(0, 30000, lambda n: r([n, 65000, 0, 0], 1) == target)
-        pixels.append([n0, 65000, 0, 0])
+        n0 = search(0, 30000, lambda n: r(fit([n, 65000, 0, 0], bins), 1) == target)
+        pixels.append(fit([n0, 65000, 0, 0], bins))
     return pixels
 
 
@@ -203,45 +234,76 @@ def clamp_tables(bins):
 
 def extreme_pixels(bins):
     """Pixels in the segments of the extreme cases at RATE_SHIFT 12."""
-    return [[60000, 45000, 100, 100],  # segment 25, k = -1
-            [40000, 40000, 20000, 8000],  # segment 26, k of both signs at full size
-            [50000, 30000, 20000, 20000],  # segment 29, k saturates at the top
-            [40000, 30000, 24688, 20000],  # segment 28 at dx = 0
-            [65000, 65000, 65000, 65000],  # past segment 31, k of both signs at full size
-            [65535, 65535, 65535, 65535]]
+    return [at_total(105_200, [60000, 45000, 100, 100], bins),  # segment 25, k = -1
+            at_total(108_000, [40000, 40000, 20000, 8000], bins),  # segment 26, k of both signs at full size
+            at_total(120_000, [50000, 30000, 20000, 20000], bins),  # segment 29, k saturates at the top
+            at_total(28 << 12, [40000, 30000, 24688, 20000], bins),  # segment 28 at dx = 0
+            [65000] * bins,  # the last segment, k of both signs at full size
+            [65535] * bins]
+
+
+def clamp_cases(bins):
+    """(table, RATE_SHIFT, STARVE_MIN, SAT_LEVEL, pixels) of each clamp view."""
+    positive, negative, by_dxf = clamp_tables(bins)
+    return [(positive, 12, 1, 0xFFFF, positive_view(positive, 12, bins) + extreme_pixels(bins)),
+            (negative, 12, 1, 0xFFFF, negative_view(negative, 12, bins)),
+            (negative, 12, 300, 40000, negative_view(negative, 12, bins)
+             + [fit(counts, bins) for counts in ([40000, 300, 50, 10], [65000, 20000, 1000, 100],
+                                                 [39999, 299, 300, 40000])]),
+            (by_dxf, 16, 1, 0xFFFF, [fit(counts, bins) for counts in (
+                [40000, 30000, 20000, 10000], [65000, 64000, 1000, 0], [2000, 65000, 65000, 1000],
+                [65535, 65535, 60000, 0], [65535, 65535, 65535, 1000])]),
+            (positive, 0, 1, 0xFFFF, [fit(counts, bins) for counts in (
+                [0, 0, 0, 0], [10, 5, 3, 1], [20, 0, 0, 11], [40000, 300, 50, 10])])]
+
+
+def clamp_reach(bins, views):
+    """How often the views of (table, RATE_SHIFT, STARVE_MIN, SAT_LEVEL, pixels) reach each case.
+    Below three bins each bin meets one spill only and a sum stays below 2^17, so that case is
+    asked for at three bins and more."""
+    seen = {"top clamp below SAT_LEVEL": 0, "below 0": 0, "below 0 from counts above STARVE_MIN": 0,
+            "exactly 65,535": 0, "exactly 0": 0, "k at the top": 0, "k at the bottom": 0,
+            "segment clamp": 0}
+    if bins >= 3:
+        seen["above 2^17"] = 0
+    for table, shift, starve_min, sat_level, pixels in views:
+        for counts in pixels:
+            result = spill(counts, table, shift)
+            for n, s in zip(counts, result.sums):
+                seen["top clamp below SAT_LEVEL"] += int(s > 0xFFFF and n < sat_level)
+                seen["below 0"] += int(s < 0)
+                seen["exactly 65,535"] += int(s == 0xFFFF)
+                seen["exactly 0"] += int(s == 0)
+                if bins >= 3:
+                    seen["above 2^17"] += int(s >= 1 << 17)
+            if any(result.below) and min(counts) >= starve_min:
+                seen["below 0 from counts above STARVE_MIN"] += 1
+            seen["k at the top"] += int(K_MAX in result.fractions)
+            seen["k at the bottom"] += int(K_MIN in result.fractions)
+            seen["segment clamp"] += int(sum(counts) >> shift > 31)
+    return seen
 
 
 @cocotb.test()
 async def test_spill_clamps(dut):
-    """Spills that drive a bin below 0 and above 65,535, with the flags of every pixel checked
-    against a reading of the specification apart from the model, under a flat rate table so
-    that the corrected count is r_b. Views: positive fractions with saturating and extreme
-    segments, negative fractions, STARVE_MIN and SAT_LEVEL moved, fractions that grow with
-    dxf at RATE_SHIFT 16 and RATE_SHIFT 0 with a truncated view."""
+    """Spills that drive a bin below 0 and above 65,535 at the build's BINS, with the flags of
+    every pixel checked against a reading of the specification apart from the model, under a
+    flat rate table so that the corrected count is r_b. Views: positive fractions with
+    saturating and extreme segments, negative fractions, STARVE_MIN and SAT_LEVEL moved,
+    fractions that grow with dxf at RATE_SHIFT 16 and RATE_SHIFT 0 with a truncated view."""
     seed = 703
     config = build_config(dut)
     bins = config.BINS
-    if bins != 4:
-        raise TestbenchError("the clamp views are written for four bins")
     calibration = cal.make(config, seed, degree=1, groups=1, bad=set())
     calibration.rate = cal.flat_rate()
-    positive, negative, by_dxf = clamp_tables(bins)
-    tb, calibration, _ = await pileup_bench(dut, seed, table=positive, calibration=calibration)
+    cases = clamp_cases(bins)
+    tb, calibration, _ = await pileup_bench(dut, seed, table=cases[0][0], calibration=calibration)
     rng = np.random.default_rng(seed)
     stream = Stream(tb, calibration, seed)
     tb.set_backpressure(0.2, burst=6)
 
-    cases = [(positive, 12, 1, 0xFFFF, positive_view(positive, 12) + extreme_pixels(bins)),
-             (negative, 12, 1, 0xFFFF, negative_view(negative, 12)),
-             (negative, 12, 300, 40000, negative_view(negative, 12)
-              + [[40000, 300, 50, 10], [65000, 20000, 1000, 100], [39999, 299, 300, 40000]]),
-             (by_dxf, 16, 1, 0xFFFF, [[40000, 30000, 20000, 10000], [65000, 64000, 1000, 0],
-                                      [2000, 65000, 65000, 1000], [65535, 65535, 60000, 0],
-                                      [65535, 65535, 65535, 1000]]),
-             (positive, 0, 1, 0xFFFF, [[0, 0, 0, 0], [10, 5, 3, 1], [20, 0, 0, 11],
-                                       [40000, 300, 50, 10]])]
     sent = []
-    loaded_table = positive
+    loaded_table = cases[0][0]
     for index, (table, shift, starve_min, sat_level, pixels) in enumerate(cases):
         changes = {"rate_shift": shift, "starve_min": starve_min, "sat_level": sat_level}
         descriptors = [] if table is loaded_table else [pileup_descriptor(config, table)]
@@ -258,9 +320,6 @@ async def test_spill_clamps(dut):
     await tb.finish()
 
     views = views_out(tb)
-    seen = {"top clamp below SAT_LEVEL": 0, "below 0": 0, "below 0 from counts above STARVE_MIN": 0,
-            "exactly 65,535": 0, "exactly 0": 0, "above 2^17": 0, "k at the top": 0,
-            "k at the bottom": 0, "segment clamp": 0}
     failures = []
     for number, table, shift, starve_min, sat_level, view in sent:
         beats = view_by_number(views, number).pixels
@@ -276,20 +335,12 @@ async def test_spill_clamps(dut):
             if flags & (FLAG_STARVED | FLAG_SATURATED) != expected:
                 failures.append(f"view {number}, pixel {p} {counts}: flags 0x{flags:02x}, expected "
                                 f"STARVED/SATURATED 0x{expected:x} (sums {result.sums})")
-            for n, s in zip(counts, result.sums):
-                seen["top clamp below SAT_LEVEL"] += int(s > 0xFFFF and n < sat_level)
-                seen["below 0"] += int(s < 0)
-                seen["exactly 65,535"] += int(s == 0xFFFF)
-                seen["exactly 0"] += int(s == 0)
-                seen["above 2^17"] += int(s >= 1 << 17)
-            if any(result.below) and min(counts) >= starve_min:
-                seen["below 0 from counts above STARVE_MIN"] += 1
-            seen["k at the top"] += int(K_MAX in result.fractions)
-            seen["k at the bottom"] += int(K_MIN in result.fractions)
-            seen["segment clamp"] += int(sum(counts) >> shift > 31)
+    seen = clamp_reach(bins, [(table, shift, starve_min, sat_level, view)
+                              for _, table, shift, starve_min, sat_level, view in sent])
     for failure in failures[:20]:
         tb.log.error("%s", failure)
-    tb.log.info("clamp cases: %s", ", ".join(f"{name} {count}" for name, count in seen.items()))
+    tb.log.info("clamp cases at %d bins: %s", bins,
+                ", ".join(f"{name} {count}" for name, count in seen.items()))
     assert not failures, f"{len(failures)} pixels with wrong flags, first: {failures[0]}"
     missing = [name for name, count in seen.items() if not count]
     assert not missing, f"the stimulus reached no case of {missing}"

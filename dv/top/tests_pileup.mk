@@ -16,3 +16,7 @@ $(eval $(call top_test,throughput.pileup.bins6,bins6,test_pileup,test_throughput
 $(eval $(call top_test,soak.pileup,default,test_pileup,test_soak_default,))
 $(eval $(call top_test,soak.pileup.bins2,bins2,test_pileup,test_soak_bins2,))
 $(eval $(call top_test,soak.pileup.bins6,bins6,test_pileup,test_soak_bins6,))
+
+# The clamp views at BINS 2 and BINS 6, in the full list
+$(eval $(call top_test_full,pileup.bins2.spill_clamps,bins2,test_pileup,test_spill_clamps,))
+$(eval $(call top_test_full,pileup.bins6.spill_clamps,bins6,test_pileup,test_spill_clamps,))
