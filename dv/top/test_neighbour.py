@@ -19,7 +19,7 @@ from test_resets import (Access, ResetTestbench, check_reset_values, hold_arread
                          quiet_after_reset)
 from test_resets import report as report_resets
 from test_concurrency import commit_after_load_done, settle
-from test_soak import Soak
+from test_soak import Soak, mode_soak
 from test_throughput import TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, specified_view_cycles
 
 # Gains of bins 0 to 5, of both signs
@@ -729,34 +729,51 @@ class NeighbourSoak(Soak):
         assert wide > 0, "the soak drew no view with ROW_PIXELS above ROW_MAX and the mode on"
 
 
-
-async def neighbour_soak(dut, seed, steps, ppv, resets=1, **options):
-    soak = NeighbourSoak(dut, seed, config=build_config(dut), ppv=ppv, **options)
-    await soak.run(steps, resets=resets)
-
-
 @cocotb.test()
 async def test_soak_default(dut):
-    await neighbour_soak(dut, 601, steps=30, ppv=96, timeout=200)
+    await mode_soak(dut, NeighbourSoak, 601, "default")
 
 
 @cocotb.test()
 async def test_soak_bins2(dut):
-    await neighbour_soak(dut, 602, steps=24, ppv=96, timeout=200)
+    await mode_soak(dut, NeighbourSoak, 602, "bins2")
 
 
 @cocotb.test()
 async def test_soak_bins6(dut):
-    await neighbour_soak(dut, 603, steps=24, ppv=160, timeout=300)
+    await mode_soak(dut, NeighbourSoak, 603, "bins6")
 
 
 @cocotb.test()
 async def test_soak_lanes16(dut):
-    await neighbour_soak(dut, 604, steps=24, ppv=300, timeout=400, fast_memory=True,
-                         max_cycles=2_000_000)
+    await mode_soak(dut, NeighbourSoak, 604, "lanes16")
 
 
 # ACCURACY
+def record_predictions(tb):
+    """The info of every beat that the model accounts for, in output order."""
+    predicted = []
+    account = tb.model._account
+
+    def record(beat):
+        predicted.append(beat.info)
+        account(beat)
+
+    tb.model._account = record
+    return predicted
+
+
+def deepen(rng, pixels, bins):
+    """Every fifth pixel gets a few counts a bin (deep line integrals) and every seventh one bin
+    at 0 (starved)."""
+    for p in range(len(pixels)):
+        if p % 5 == 1:
+            pixels[p] = [int(c) for c in rng.integers(3, 12, size=bins)]
+        elif p % 7 == 2:
+            pixels[p][p % bins] = 0
+    return pixels
+
+
 def check_mode_accuracy(tb, calibration, degree, predicted, views, label, mode):
     """Each pixel beat within 2 LSB of the float64 polynomial on the line integrals x that the model
     predicted for it. views holds (pixels, flux) for each 256-pixel view sent. Enough pixels must
@@ -815,25 +832,13 @@ async def test_accuracy_charge_sharing(dut):
     await tb.calibrate(calibration, sharing_params(calibration, True, edge, corner))
     stream = Stream(tb, calibration, seed)
 
-    predicted = []
-    account = tb.model._account
+    predicted = record_predictions(tb)
 
-    def record(beat):
-        predicted.append(beat.info)
-        account(beat)
-
-    tb.model._account = record
-
-    # deep line integrals (counts of a few) and starved bins beside a textured field
+    # deep line integrals and starved bins beside a textured field
     rng = np.random.default_rng(seed)
     views = []
     for _ in range(3):
-        pixels = textured(rng, 256, config.BINS, 1000, 20000)
-        for p in range(256):
-            if p % 5 == 1:
-                pixels[p] = [int(c) for c in rng.integers(3, 12, size=config.BINS)]
-            elif p % 7 == 2:
-                pixels[p][p % config.BINS] = 0
+        pixels = deepen(rng, textured(rng, 256, config.BINS, 1000, 20000), config.BINS)
         views.append(pixels)
         stream.view(256, pixels=pixels)
     await tb.finish()

@@ -19,8 +19,8 @@ from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, LOAD_PENDING, LOAD_STATUS, LOADED,
                     MODE_CHARGE_SHARING, MODE_PILEUP, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT,
                     Stream, TestbenchError)
-from test_neighbour import NeighbourSoak, check_mode_accuracy
-from test_soak import Setup
+from test_neighbour import NeighbourSoak, check_mode_accuracy, deepen, record_predictions
+from test_soak import Setup, mode_soak
 from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cycles,
                              specified_view_cycles)
 
@@ -646,25 +646,13 @@ async def test_accuracy(dut):
     tb, calibration, _ = await pileup_bench(dut, seed, calibration=calibration)
     stream = Stream(tb, calibration, seed)
 
-    predicted = []
-    account = tb.model._account
+    predicted = record_predictions(tb)
 
-    def record(beat):
-        predicted.append(beat.info)
-        account(beat)
-
-    tb.model._account = record
-
-    # deep line integrals (counts of a few), starved bins, and a brighter view for larger spills
+    # deep line integrals, starved bins, and a brighter view for larger spills
     rng = np.random.default_rng(seed)
     views = []
     for ratio in (1.0, 1.0, 1.4):
-        pixels = stream.pixels(256, flux_ratio=ratio)
-        for p in range(256):
-            if p % 5 == 1:
-                pixels[p] = [int(c) for c in rng.integers(3, 12, size=config.BINS)]
-            elif p % 7 == 2:
-                pixels[p][p % config.BINS] = 0
+        pixels = deepen(rng, stream.pixels(256, flux_ratio=ratio), config.BINS)
         views.append((pixels, int(round(stream.flux_ref * ratio))))
         send(stream, pixels, flux_ratio=ratio)
     await tb.finish()
@@ -814,21 +802,16 @@ class PileupSoak(NeighbourSoak):
             self.tb.log.warning("the soak drew no list refused with MODE_TABLE")
 
 
-async def pileup_soak(dut, seed, steps, ppv, resets=1, **options):
-    soak = PileupSoak(dut, seed, config=build_config(dut), ppv=ppv, **options)
-    await soak.run(steps, resets=resets)
-
-
 @cocotb.test()
 async def test_soak_default(dut):
-    await pileup_soak(dut, 801, steps=30, ppv=96, timeout=200)
+    await mode_soak(dut, PileupSoak, 801, "default")
 
 
 @cocotb.test()
 async def test_soak_bins2(dut):
-    await pileup_soak(dut, 812, steps=24, ppv=96, timeout=200)
+    await mode_soak(dut, PileupSoak, 812, "bins2")
 
 
 @cocotb.test()
 async def test_soak_bins6(dut):
-    await pileup_soak(dut, 803, steps=24, ppv=160, timeout=300)
+    await mode_soak(dut, PileupSoak, 803, "bins6")

@@ -8,6 +8,7 @@ from cocotb.triggers import RisingEdge
 import calibration as cal
 from axi_memory import DECERR, SLVERR, AxiMemory
 from calibration import AIR, BAD, COEF, MAP, RATE, Descriptor
+from neighbour_stimulus import build_config
 from pmd_model import Config
 from pmd_tb import (ACTIVE_DEGREE, COUNTER_REGISTERS, CTRL, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
                     IRQ_STATUS, LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, PIXELS_PER_VIEW, ROW_PIXELS,
@@ -681,8 +682,21 @@ class Soak:
                 tb.log.warning("the soak never drew %s", name)
 
 
-async def soak(dut, seed, steps, config=None, resets=1, **options):
-    await Soak(dut, seed, config=config, **options).run(steps, resets=resets)
+async def soak(dut, seed, steps, config=None, resets=1, kind=Soak, **options):
+    await kind(dut, seed, config=config, **options).run(steps, resets=resets)
+
+
+# Soaks of the run-time modes by build: steps, view size, idle timeout and options
+MODE_SOAKS = {
+    "default": dict(steps=30, ppv=96, timeout=200),
+    "bins2": dict(steps=24, ppv=96, timeout=200),
+    "bins6": dict(steps=24, ppv=160, timeout=300),
+    "lanes16": dict(steps=24, ppv=300, timeout=400, fast_memory=True, max_cycles=2_000_000),
+}
+
+
+async def mode_soak(dut, kind, seed, build):
+    await soak(dut, seed, kind=kind, config=build_config(dut), **MODE_SOAKS[build])
 
 
 @cocotb.test()
