@@ -766,8 +766,10 @@ class PileupSoak(NeighbourSoak):
             plan.name = f"{plan.name} with pile-up"
         return plan
 
-    def plan_full(self):
-        return self.with_pileup(super().plan_full(), Setup(), refusal=False, chance=0.7)
+    def plan_full(self, active=None):
+        # after LOST the active set's PILEUP copy stays loaded
+        return self.with_pileup(super().plan_full(active), active or Setup(), refusal=False,
+                                chance=0.7)
 
     def plan_reload(self, setup, valid):
         return self.with_pileup(super().plan_reload(setup, valid), setup)

@@ -1,25 +1,30 @@
+import contextlib
 import dataclasses
 import random
 import zlib
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import calibration as cal
 from axi_memory import DECERR, SLVERR, AxiMemory
 from calibration import AIR, BAD, COEF, MAP, RATE, Descriptor
 from neighbour_stimulus import build_config
 from pmd_model import Config
-from pmd_tb import (ACTIVE_DEGREE, COUNTER_REGISTERS, CTRL, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
-                    IRQ_STATUS, LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, PIXELS_PER_VIEW, ROW_PIXELS,
-                    STAT_FLAG_COUNT, STAT_MAX, STAT_MIN, STAT_SUMMARY, STAT_VIEW, STATUS,
-                    TRUNC_COUNT, VIEW_CLOSE_TIMEOUT, Stream, Testbench, TestbenchError)
+from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, COUNTER_REGISTERS, CTRL, DEGREE, DESC_COUNT,
+                    EVENT_LAG, ID, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_LOAD_DONE, IRQ_LOAD_ERROR,
+                    IRQ_STATUS, LOAD_BUSY, LOAD_CTRL, LOAD_PENDING, LOAD_QUIESCE, LOAD_START,
+                    LOAD_STATUS, OUT_SHIFT, PIXELS_PER_VIEW, ROW_PIXELS, STAT_FLAG_COUNT, STAT_MAX,
+                    STAT_MIN, STAT_SUMMARY, STAT_VIEW, STATUS, TRUNC_COUNT, VIEW_CLOSE_TIMEOUT,
+                    VIEW_COUNT, X_MAX, Stream, Testbench, TestbenchError)
+from test_errors import ReadWatch, lost_list_end
 
 ERR_AXI = 1
 ERR_CRC = 2
 ERR_LENGTH = 5
 ERR_LIVE = 7
 ERR_INVALID = 8
+ERR_LOST = 11
 
 LANES4 = Config(BINS=3, LANES=4, MAX_DEGREE=2, PIXELS_MAX=256)
 LANES16 = Config(BINS=5, LANES=16, MAX_DEGREE=4, PIXELS_MAX=16384, ROW_MAX=256)
@@ -50,11 +55,37 @@ class Plan:
     valid_after: dict = None  # group valid bits after the list, whatever its outcome
 
 
+class IssueWatch:
+    """Counts the cycles that ARVALID is held for the first read at an address, up to its
+    handshake, so that the cycle the read was issued is known."""
+
+    def __init__(self, tb, address):
+        self.tb = tb
+        self.address = address
+        self.high = 0
+        self.issued = False
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if str(dut.m_axi_arvalid.value) == "1" and int(dut.m_axi_araddr.value) == self.address:
+                self.issued = True
+                self.high += 1
+                if str(dut.m_axi_arready.value) == "1":
+                    return
+
+
 class Soak:
     def __init__(self, dut, seed, config=None, ppv=40, timeout=160, max_cycles=900_000,
                  fast_memory=False):
         self.seed = seed
         self.rng = random.Random(seed)
+        # The LOST list, the repeated START and the reset in an APB access draw from a stream of
+        # their own, so that the schedule and every draw ahead of the first of them stay as they
+        # were before these events were added.
+        self.side = random.Random(seed + 0x5EED)
         self.tb = Testbench(dut, seed=seed, max_cycles=max_cycles, config=config,
                             memory=lambda dut, size: AxiMemory(dut, size, seed=seed))
         self.cfg = self.tb.config
@@ -70,6 +101,16 @@ class Soak:
         self.stopped = False
         self.counts = {}
         self.air_images = []
+        self.resets_done = 0
+        self.lost_in_place = None
+
+    @contextlib.contextmanager
+    def side_draws(self):
+        main, self.rng = self.rng, self.side
+        try:
+            yield
+        finally:
+            self.rng = main
 
     def note(self, name):
         self.counts[name] = self.counts.get(name, 0) + 1
@@ -174,9 +215,10 @@ class Soak:
     def valid_groups(self, degree, exclude=()):
         return [g for g, d in self.valid.items() if d == degree and g not in exclude]
 
-    def plan_full(self):
+    def plan_full(self, active=None):
+        """Every table and new groups, outside the map of a set that stays active (after LOST)."""
         degree = self.rng.randint(1, self.cfg.MAX_DEGREE)
-        groups = self.free_groups(Setup(), self.rng.randint(1, 6))
+        groups = self.free_groups(active or Setup(), self.rng.randint(1, 6))
         rate_shift = self.rng.choice((11, 12, 13))
         descriptors = [self.rate_image(rate_shift), self.air_image(), self.bad_image(),
                        self.map_image(groups)] + self.coef_descriptors(groups, degree)
@@ -261,6 +303,46 @@ class Soak:
         return Plan(f"quiesced degree {setup.degree}->{degree}", descriptors,
                     self.params(degree, setup.rate_shift), new, quiesce=True, valid_after=valid)
 
+    def plan_lost(self, setup, valid):
+        """A quiesced list whose last descriptor or image changes in memory as the write pass
+        starts, so that the write pass fails a check that the verify pass passed."""
+        rng = self.side
+        with self.side_draws():
+            plan = Soak.plan_quiesced(self, setup, valid)
+        index = len(plan.descriptors) - 1
+        target = plan.descriptors[index]
+        if target.kind == AIR:
+            raise TestbenchError("an AIR image is shared between lists and must not change")
+        kind = rng.choice(("crc", "length", "image", "axi"))
+        plan.base = self.tb.place_list(plan.descriptors)
+        entry = plan.base + 32 * index
+        if kind == "crc":
+            crc = (zlib.crc32(target.image) ^ (1 << rng.randrange(32))) & 0xFFFFFFFF
+            change = [(entry + 16, crc.to_bytes(4, "little"))]
+        elif kind == "length":
+            change = [(entry + 4, (len(target.image) + rng.choice((-8, 8))).to_bytes(4, "little"))]
+        elif kind == "image":
+            offset = rng.randrange(len(target.image))
+            change = [(target.address + offset, bytes([target.image[offset] ^ 1 << rng.randrange(8)]))]
+        else:
+            change = [(target.address + 8 * rng.randrange(len(target.image) // 8),
+                       rng.choice((SLVERR, DECERR)))]
+
+        # groups written by the write pass before the change, and those whose data it cut off
+        degree = plan.params["degree"]
+        valid = dict(valid)
+        for descriptor in plan.descriptors[:index]:
+            if descriptor.kind == COEF:
+                valid.update({g: degree for g in range(descriptor.first, descriptor.first + descriptor.count)})
+        if target.kind == COEF and kind != "length":
+            for g in range(target.first, target.first + target.count):
+                valid.pop(g, None)
+        plan.name = f"lost by {kind}"
+        plan.error = ERR_LOST
+        plan.setup = dataclasses.replace(setup, calibrated=False)
+        plan.valid_after = valid
+        return plan, index, change
+
     def plan_failing(self, setup, valid):
         """A list that aborts: CRC, LENGTH, AXI, LIVE or INVALID on its last descriptor."""
         rng = self.rng
@@ -319,7 +401,8 @@ class Soak:
     # LISTS
     async def start(self, plan):
         tb = self.tb
-        self.note(plan.name.split(" ")[0] if plan.name.startswith(("failing", "degree", "quiesced"))
+        self.note(plan.name.split(" ")[0] if plan.name.startswith(("failing", "degree", "quiesced",
+                                                                    "lost"))
                   else "reload " + plan.name)
         tb.log.info("list %s: %d descriptors%s at cycle %d", plan.name, len(plan.descriptors),
                     ", quiesced" if plan.quiesce else "", tb.cycle)
@@ -345,13 +428,23 @@ class Soak:
         raise TestbenchError(f"LOAD_STATUS did not change within {limit} cycles")
 
     async def run_lists(self, plans):
-        """Each list after the first is STARTed while the one before it runs or waits to commit."""
+        """Each list after the first is STARTed while the one before it runs or waits to commit,
+        and some of those STARTs are written again."""
         tb = self.tb
         commits = tb.commits_seen
+        lists = len(tb.model.lists)
         good = sum(1 for plan in plans if plan.error == 0)
+        repeat = None
         for number, plan in enumerate(plans):
             bursts = len(tb.read_bursts)
-            await self.start(plan)
+            if number and plan.descriptors and self.draw_repeat(plan):
+                if plan.base is None:
+                    plan.base = tb.place_list(plan.descriptors)
+                after = tb.cycle
+                await self.start(plan)
+                repeat = await self.repeat_start(plan, after)
+            else:
+                await self.start(plan)
             if number == len(plans) - 1:
                 break
             # The next list's registers may be written only once this one has issued its first
@@ -373,13 +466,126 @@ class Soak:
             self.valid = plan.valid_after
             if plan.error == 0:
                 self.setup = plan.setup
-        self.settle(plans[-1], status)
+        last = plans[-1]
+        if repeat is not None and await self.judge_repeat(repeat):
+            # LOAD_STATUS, compared with the model, now holds the outcome of the list run again
+            await tb.cycles(EVENT_LAG + 8)
+            tb.flush_events()
+            if len(tb.model.lists) != lists + len(plans) + 1:
+                raise TestbenchError(f"the model ran {len(tb.model.lists) - lists} lists for "
+                                     f"{len(plans)} and one run again")
+            _, held = tb.model.lists[-2]
+            if held.code != last.error:
+                raise TestbenchError(f"list {last.name}: the model ends it with {held}, "
+                                     f"the soak planned error {last.error}")
+            self.valid = last.valid_after
+            if last.error == 0:
+                self.setup = last.setup
+            good += int(tb.model.lists[-1][1].ok)
+        else:
+            self.settle(last, status)
         if good:
             await tb.wait_commit(commits + good - 1)
         await tb.cycles(EVENT_LAG + 8)
         if tb.commits_seen != commits + good:
             raise TestbenchError(f"{tb.commits_seen - commits} commits seen for {good} good lists")
         await self.quiet_reads()
+
+    # REPEATED START
+    def draw_repeat(self, plan):
+        # A list with AIR is left out, because its image is the longest and a START that runs on
+        # its own loads it again.
+        if any(descriptor.kind == AIR for descriptor in plan.descriptors):
+            return False
+        drawn = self.counts.get("START repeated", 0)
+        return self.side.random() < (1.0 if not drawn else 0.3)
+
+    async def repeat_start(self, plan, after):
+        """START written again while the list is held, near its capture or after its first read.
+        The model's events are held until the block's outcome is known."""
+        tb = self.tb
+        rng = self.side
+        tb.hold_events = True
+        watch = IssueWatch(tb, plan.base)
+        commits = tb.commits_seen
+        timing = rng.choice(("soon", "at the commit", "after the first read"))
+        if timing == "soon":
+            await tb.cycles(rng.randint(0, 6))
+        else:
+            for _ in range(100_000):
+                if watch.issued or timing == "at the commit" and tb.commits_seen > commits:
+                    break
+                await RisingEdge(tb.dut.clk_i)
+            await tb.cycles(rng.randint(0, 24 if timing == "at the commit" else 12))
+        await tb.write(LOAD_CTRL, LOAD_START | (LOAD_QUIESCE if plan.quiesce else 0))
+        self.note("START repeated")
+        self.note(f"START repeated {timing}")
+        return {"plan": plan, "after": after, "watch": watch}
+
+    async def judge_repeat(self, repeat):
+        """Whether the repeated START ran as a list of its own, checked against the capture rule.
+
+        It must merge when written before the held list could be captured, that is before the
+        last of its list end, commit and old-epoch drain, and it must run on its own when written
+        after the held list's first descriptor read was issued. Either is allowed in between. The
+        model captures at the drain and at the commit it is told of, which the testbench places up
+        to COMMIT_WINDOW - 1 cycles after the flip, so that bound is taken from the model's
+        capture, less that margin, and from the last read of the list before. The model is then
+        given the block's outcome: a merged START as a write without START, and one that ran on
+        its own after the model's capture."""
+        tb = self.tb
+        plan = repeat["plan"]
+        after = repeat["after"]
+        writes = [cycle for cycle, address, _ in tb.write_log if address == LOAD_CTRL and cycle > after]
+        if len(writes) != 2:
+            raise TestbenchError(f"{len(writes)} LOAD_CTRL writes around the repeated START")
+        held_write, repeat_write = writes
+        reads = [cycle for cycle, address in tb.read_bursts if address == plan.base and cycle > after]
+        per_run = 2 if plan.quiesce and plan.error == 0 else 1
+        runs, rest = divmod(len(reads), per_run)
+        if rest or runs not in (1, 2):
+            raise TestbenchError(f"{len(reads)} reads of the list at 0x{plan.base:x} for "
+                                 f"{per_run} a run")
+        issue = reads[0] - repeat["watch"].high + 1
+        before = max((cycle for cycle, _ in tb.read_bursts if cycle < issue), default=0)
+
+        # the model's capture of the held list, with the repeated START left out
+        events = tb.events
+        repeated = next(event for event in events if event[1] == "write"
+                        and event[0] == repeat_write and event[2][0] == LOAD_CTRL)
+        events.remove(repeated)
+        model = tb.model
+        cycle = events[0][0] if events else repeat_write
+        capture = None
+        while cycle <= tb.cycle - EVENT_LAG:
+            tb._process(cycle)
+            if capture is None and cycle >= held_write and not model.request:
+                capture = cycle
+            if capture is not None and cycle >= repeat_write:
+                break
+            cycle += 1
+        else:
+            raise TestbenchError("the model never captured the held list")
+        bound = max(before, capture - (COMMIT_WINDOW - 1))
+        tb.log.info("START repeated at cycle %d: %s; held list START %d, capture bound %d, first "
+                    "read issued %d", repeat_write, "merged" if runs == 1 else "a list of its own",
+                    held_write, bound, issue)
+        if runs == 2 and repeat_write < bound:
+            raise TestbenchError(f"START repeated at cycle {repeat_write}, before the held list "
+                                 f"could be captured (cycle {bound} or later), ran on its own")
+        if runs == 1 and repeat_write >= issue:
+            raise TestbenchError(f"START repeated at cycle {repeat_write}, after the held list's "
+                                 f"first descriptor read was issued at cycle {issue}, merged")
+
+        address, data, strobe, pslverr = repeated[2]
+        if runs == 1:
+            data &= ~LOAD_START
+        events.appendleft((cycle, "write", (address, data, strobe, pslverr)))
+        tb._process(cycle)
+        tb.hold_events = False
+        tb.flush_events()
+        self.note("START repeated, merged" if runs == 1 else "START repeated, run on its own")
+        return runs == 2
 
     async def quiet_reads(self):
         """Loader registers, exact once no list runs and no commit waits."""
@@ -472,6 +678,52 @@ class Soak:
             self.tb.set_backpressure(rng.choice((0.1, 0.3, 0.6, 0.9)), burst=rng.choice((1, 8, 40)))
 
     # ACTIONS
+    async def lost(self):
+        """A quiesced list ends with LOST, and a full list over other groups brings the set back."""
+        tb = self.tb
+        plan, index, change = self.plan_lost(self.setup, self.valid)
+
+        def apply():
+            # the model runs the verify pass at the capture, which must come before the change
+            self.lost_in_place = tb.model.quiesce is not None
+            for address, value in change:
+                if isinstance(value, bytes):
+                    tb.ram.write(address, value)
+                else:
+                    tb.error_beats.add(address & ~7)
+                    tb.ram.inject_error(address, value)
+
+        self.lost_in_place = None
+        watch = ReadWatch(tb, plan.base, 2, apply)
+        await tb.write(IRQ_STATUS, IRQ_LOAD_DONE | IRQ_LOAD_ERROR)
+        await self.start(plan)
+        await lost_list_end(tb, index)
+        if watch.cycle is None:
+            raise TestbenchError("the write pass never read the list again")
+        if not self.lost_in_place:
+            raise TestbenchError("the memory changed before the model ran the verify pass")
+        self.valid = plan.valid_after
+        self.setup = plan.setup
+        self.note("LOST")
+        await self.recover()
+
+    async def recover(self):
+        """The full list that a lost set needs, with input enabled again after its commit. The
+        memory answers fast meanwhile, as input is blocked until the commit."""
+        tb = self.tb
+        await tb.write(CTRL, 0)
+        tb.ram.set_read_latency(0.02, burst=2, latency=(2, 4))
+        with self.side_draws():
+            plan = self.plan_full(active=self.setup)
+        commits = tb.commits_seen
+        await self.start(plan)
+        status = await tb.wait_list_end()
+        self.settle(plan, status)
+        await tb.wait_commit(commits)
+        await tb.cycles(EVENT_LAG + 8)
+        await tb.write(CTRL, 1)
+        await self.memory_speed(fast=False)
+
     async def reload(self):
         plan = self.plan_map_only(self.setup, self.valid) if self.rng.random() < 0.25 else None
         if plan is None:
@@ -574,12 +826,67 @@ class Soak:
             await tb.cycles(self.rng.randint(1, 3000))
         self.feeding = False
         tb.log.info("reset at cycle %d", tb.cycle)
-        await tb.reset(self.rng.randint(1, 10))
+        cycles = self.rng.randint(1, 10)
+        readback = None
+        if self.resets_done == 0 or self.side.random() < 0.5:
+            readback = await self.reset_in_access(cycles)
+        else:
+            await tb.reset(cycles)
+        self.resets_done += 1
         tb.source.clear()
         await tb.wait_out_of_reset()
+        if readback is not None:
+            await tb.read(readback)
         self.setup = Setup()
         self.valid = {}
         await self.bring_up()
+
+    def access_in_reset(self):
+        """(address, data) of an APB access, data None for a read."""
+        rng = self.side
+        cfg = self.cfg
+        return rng.choice((
+            (PIXELS_PER_VIEW, rng.randint(1, cfg.PIXELS_MAX)), (ROW_PIXELS, rng.randint(1, 64)),
+            (VIEW_CLOSE_TIMEOUT, rng.randint(1, 5000)), (DEGREE, rng.randint(1, cfg.MAX_DEGREE)),
+            (X_MAX, rng.randrange(1 << 16)), (OUT_SHIFT, rng.randrange(16)),
+            (DESC_COUNT, rng.randrange(256)), (IRQ_STATUS, 0x1FF), (CTRL, 0),
+            (STATUS, None), (IRQ_STATUS, None), (LOAD_STATUS, None), (VIEW_COUNT, None),
+            (PIXELS_PER_VIEW, None), (ID, None)))
+
+    async def reset_in_access(self, cycles):
+        """rst_ni falls in the setup phase, the wait state or the completing cycle of an APB
+        access. A master that holds the access completes it after the release; one whose
+        completing cycle the reset cut ends it without effect. Returns the register to read."""
+        tb = self.tb
+        dut = tb.dut
+        clock = dut.clk_i
+        address, data = self.access_in_reset()
+        phase = self.side.choice(("setup", "wait", "completing"))
+        self.note("reset in an APB access")
+        self.note(f"reset in the {phase} phase of an APB {'write' if data is not None else 'read'}")
+        while not tb.apb.idle or str(dut.s_apb_psel.value) != "0":
+            await RisingEdge(clock)
+        access = cocotb.start_soon(tb.read(address) if data is None else tb.write(address, data))
+        for _ in range(100):
+            await FallingEdge(clock)
+            if str(dut.s_apb_psel.value) != "1":
+                continue
+            if str(dut.s_apb_penable.value) != "1":
+                seen = "setup"
+            else:
+                seen = "completing" if str(dut.s_apb_pready.value) == "1" else "wait"
+            if seen == phase:
+                break
+        else:
+            raise TestbenchError(f"the APB access at 0x{address:03x} never reached its {phase} phase")
+        tb.log.info("reset in the %s phase of an APB %s at 0x%03x", phase,
+                    "read" if data is None else "write", address)
+        dut.rst_ni.value = 0
+        await ClockCycles(clock, cycles)
+        await FallingEdge(clock)
+        dut.rst_ni.value = 1
+        await access
+        return address
 
     async def bring_up(self):
         tb = self.tb
@@ -623,6 +930,11 @@ class Soak:
         schedule = [action for action in ACTIONS if action != "reset"]
         schedule += [rng.choice(ACTIONS[:-1]) for _ in range(max(0, steps - len(schedule)))]
         rng.shuffle(schedule)
+        # LOST takes the place of a step whose action comes again, a list pair if there is one,
+        # so that the run keeps its length
+        spare = [step for step in range(2, len(schedule)) if schedule.count(schedule[step]) > 1]
+        pairs = [step for step in spare if schedule[step] == "reload_pair"]
+        schedule[self.side.choice(pairs or spare)] = "lost"
         for _ in range(resets):
             schedule.insert(rng.randrange(2, len(schedule)), "reset")
         for step, action in enumerate(schedule):
@@ -677,7 +989,8 @@ class Soak:
         tb.log.info("soak mix: %s", ", ".join(f"{name} {count}" for name, count in sorted(self.counts.items())))
         tb.log.info("lists since the last reset: %s", ", ".join(str(result) for _, result in model.lists))
         for name in ("view exact", "view short", "view long", "view empty", "failing", "quiesced",
-                     "degree", "START while running", "idle under timeout", "idle past timeout"):
+                     "degree", "START while running", "idle under timeout", "idle past timeout",
+                     "LOST", "START repeated", "reset in an APB access"):
             if not self.counts.get(name):
                 tb.log.warning("the soak never drew %s", name)
 
