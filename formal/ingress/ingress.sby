@@ -29,4 +29,5 @@ rtl/pmd_pkg.sv
 rtl/pmd_payload.svh
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv
+formal/ingress/pmd_ingress_env.svh
 formal/ingress/pmd_ingress_formal.sv

@@ -1,4 +1,6 @@
 // Formal harness: view accounting of the ingress against a view tracker of its own.
+`include "pmd_ingress_env.svh"
+
 module pmd_ingress_formal
   import pmd_pkg::*;
 #(
@@ -7,20 +9,7 @@ module pmd_ingress_formal
     input logic clk_i,
     input logic rst_ni,
 
-    // free choices of the environment
-    input logic [CFG.BINS*COUNT_W-1:0] s_axis_tdata_i,
-    input logic                        s_axis_tuser_i,
-    input logic                        s_axis_tvalid_i,
-    input logic                        admit_i,
-    input logic [  pixel_width(CFG):0] pixels_per_view_i,
-    input logic [  pixel_width(CFG):0] row_pixels_i,
-    input logic [       TIMEOUT_W-1:0] close_timeout_i,
-    input logic                        header_epoch_i,
-    input logic                        header_new_calibration_i,
-    input logic                        header_charge_sharing_i,
-    input logic                        hold_header_i,
-    input logic                        pix_ready_i,
-    input logic                        rec_ready_i
+    `PMD_INGRESS_INPUTS
 );
 
   // SIZES AND PAYLOADS
@@ -33,54 +22,12 @@ module pmd_ingress_formal
   localparam logic [PIX_W:0] PIXELS_MAX = (PIX_W + 1)'(CFG.PIXELS_MAX);
 
   // DESIGN UNDER PROOF
-  logic               s_axis_tready;
-  logic               header_accept;
-  logic               pix_valid;
-  raw_pixel_t         pix_data;
-  logic               rec_valid;
-  view_record_t       rec_data;
-  // status and events are outside this proof
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               view_active;
-  logic         [7:0] events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Its status and event outputs are outside this proof.
+  `PMD_INGRESS_OUTPUTS_T
 
-  pmd_ingress #(
-      .CFG          (CFG),
-      .raw_pixel_t  (raw_pixel_t),
-      .view_record_t(view_record_t)
-  ) u_ingress (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .s_axis_tdata_i          (s_axis_tdata_i),
-      .s_axis_tuser_i          (s_axis_tuser_i),
-      .s_axis_tvalid_i         (s_axis_tvalid_i),
-      .s_axis_tready_o         (s_axis_tready),
-      .admit_i                 (admit_i),
-      .pixels_per_view_i       (pixels_per_view_i),
-      .row_pixels_i            (row_pixels_i),
-      .close_timeout_i         (close_timeout_i),
-      .header_epoch_i          (header_epoch_i),
-      .header_new_calibration_i(header_new_calibration_i),
-      .header_charge_sharing_i (header_charge_sharing_i),
-      .hold_header_i           (hold_header_i),
-      .header_accept_o         (header_accept),
-      .view_active_o           (view_active),
-      .pix_valid_o             (pix_valid),
-      .pix_ready_i             (pix_ready_i),
-      .pix_data_o              (pix_data),
-      .rec_valid_o             (rec_valid),
-      .rec_ready_i             (rec_ready_i),
-      .rec_data_o              (rec_data),
-      .ev_view_o               (events[0]),
-      .ev_orphan_o             (events[1]),
-      .ev_cut_o                (events[2]),
-      .ev_gap_o                (events[3]),
-      .ev_truncated_o          (events[4]),
-      .ev_overlong_o           (events[5]),
-      .ev_flux_fault_o         (events[6]),
-      .ev_row_wide_o           (events[7])
-  );
+  ingress_outputs_t dut;
+
+  `PMD_INGRESS_UNIT(pmd_ingress, u_ingress, dut)
 
   // The record is checked where it enters the record FIFO, because the FIFO lets it leave at any
   // time after the close.
@@ -122,9 +69,9 @@ module pmd_ingress_formal
   assign beat_view = header_word[VIEW_W-1:0];
   assign beat_flux = TWO_BEAT_HEADER ? header_word[FLUX_W-1:0] : header_word[VIEW_W+:FLUX_W];
   assign header_presented = s_axis_tvalid_i && s_axis_tuser_i && admit_i;
-  assign header_taken = s_axis_tvalid_i && s_axis_tready && s_axis_tuser_i;
+  assign header_taken = s_axis_tvalid_i && dut.s_axis_tready && s_axis_tuser_i;
   assign pixel_presented = s_axis_tvalid_i && !s_axis_tuser_i && admit_i;
-  assign pixel_taken = s_axis_tvalid_i && s_axis_tready && !s_axis_tuser_i;
+  assign pixel_taken = s_axis_tvalid_i && dut.s_axis_tready && !s_axis_tuser_i;
 
   // VIEW TRACKER
   logic                          open_q;  // header taken, record not yet pushed
@@ -179,8 +126,8 @@ module pmd_ingress_formal
   assign close_request = in_view &&
       ((header_presented && (kept_q < view_pixels_q)) || idle_expired);
 
-  assign offer = pix_valid && !pix_stalled_q;
-  assign offer_pad = offer && pix_data.tag.flags[FLAG_PADDED];
+  assign offer = dut.pix_valid && !pix_stalled_q;
+  assign offer_pad = offer && dut.pix_data.tag.flags[FLAG_PADDED];
   assign offered_total = offered_q + (PIX_W + 1)'(offer);
   assign pad_total = pad_seen_q || offer_pad;
 
@@ -274,10 +221,10 @@ module pmd_ingress_formal
       end
 
       // port history
-      pix_stalled_q <= pix_valid && !pix_ready_i;
-      pix_data_q    <= pix_data;
-      rec_stalled_q <= rec_valid && !rec_ready_i;
-      rec_data_q    <= rec_data;
+      pix_stalled_q <= dut.pix_valid && !pix_ready_i;
+      pix_data_q    <= dut.pix_data;
+      rec_stalled_q <= dut.rec_valid && !rec_ready_i;
+      rec_data_q    <= dut.rec_data;
     end
   end
 
@@ -286,18 +233,18 @@ module pmd_ingress_formal
     if (rst_ni && started_q) begin
       // handshakes
       if (pix_stalled_q) begin
-        assert (pix_valid && pix_data == pix_data_q);
+        assert (dut.pix_valid && dut.pix_data == pix_data_q);
       end
       if (rec_stalled_q) begin
-        assert (rec_valid && rec_data == rec_data_q);
+        assert (dut.rec_valid && dut.rec_data == rec_data_q);
       end
-      assert (!s_axis_tready || (s_axis_tvalid_i && admit_i));
-      assert (!(s_axis_tvalid_i && s_axis_tuser_i && hold_header_i && s_axis_tready));
-      assert (header_accept == header_taken);
+      assert (!dut.s_axis_tready || (s_axis_tvalid_i && admit_i));
+      assert (!(s_axis_tvalid_i && s_axis_tuser_i && hold_header_i && dut.s_axis_tready));
+      assert (dut.header_accept == header_taken);
 
       // dropped and flux beats are taken at once
       if (pixel_presented && (!open_q || closing_q || flux_wait_q || kept_q >= view_pixels_q)) begin
-        assert (s_axis_tready);
+        assert (dut.s_axis_tready);
       end
 
       // a header closes the view before it
@@ -323,22 +270,22 @@ module pmd_ingress_formal
       if (offer) begin
         assert (open_q && !flux_wait_q);
         assert (offered_q < view_pixels_q);
-        assert (pix_data.tag.index == offered_q[PIX_W-1:0]);
-        assert (pix_data.tag.view_first == (offered_q == '0));
-        assert (pix_data.tag.view_last == (offered_total == view_pixels_q));
-        assert (pix_data.tag.row_end == ((column_q == row_last_q) ||
-                                         (offered_total == view_pixels_q)));
-        assert (pix_data.tag.epoch == epoch_q);
-        assert (pix_data.tag.seq == '0);
-        assert (pix_data.flux == flux_q);
+        assert (dut.pix_data.tag.index == offered_q[PIX_W-1:0]);
+        assert (dut.pix_data.tag.view_first == (offered_q == '0));
+        assert (dut.pix_data.tag.view_last == (offered_total == view_pixels_q));
+        assert (dut.pix_data.tag.row_end == ((column_q == row_last_q) ||
+                                             (offered_total == view_pixels_q)));
+        assert (dut.pix_data.tag.epoch == epoch_q);
+        assert (dut.pix_data.tag.seq == '0);
+        assert (dut.pix_data.flux == flux_q);
         if (offer_pad) begin
           assert (pad_allowed_q);
-          assert (pix_data.tag.flags == FLAG_W'(1 << FLAG_PADDED));
-          assert (pix_data.count == '0);
+          assert (dut.pix_data.tag.flags == FLAG_W'(1 << FLAG_PADDED));
+          assert (dut.pix_data.count == '0);
         end else begin
           assert (kept_last_q && !pad_seen_q);
-          assert (pix_data.tag.flags == '0);
-          assert (pix_data.count == kept_data_q);
+          assert (dut.pix_data.tag.flags == '0);
+          assert (dut.pix_data.count == kept_data_q);
         end
       end
     end
@@ -355,10 +302,10 @@ module pmd_ingress_formal
       cover (record_push && !pad_total && !s_axis_tvalid_i);
       cover (pixel_taken && !open_q);
       cover (pixel_taken && closing_q);
-      cover (offer && !offer_pad && pix_data.tag.row_end && !pix_data.tag.view_last);
-      cover (pix_stalled_q && pix_data.tag.flags[FLAG_PADDED]);
+      cover (offer && !offer_pad && dut.pix_data.tag.row_end && !dut.pix_data.tag.view_last);
+      cover (pix_stalled_q && dut.pix_data.tag.flags[FLAG_PADDED]);
       cover (rec_stalled_q && u_ingress.u_record_fifo.count_q == 3'd4);
-      cover (s_axis_tvalid_i && s_axis_tuser_i && !s_axis_tready && !closing_q && open_q &&
+      cover (s_axis_tvalid_i && s_axis_tuser_i && !dut.s_axis_tready && !closing_q && open_q &&
              !flux_wait_q && !hold_header_i && admit_i);
     end
   end
@@ -400,12 +347,12 @@ module pmd_ingress_formal
           assert (kept_q == offered_total);
         end
       end
-      if (pix_valid) begin
+      if (dut.pix_valid) begin
         assert (offered_total != '0);
-        assert (pix_data.tag.view_last == (offered_total == view_pixels_q));
+        assert (dut.pix_data.tag.view_last == (offered_total == view_pixels_q));
       end
       if (flux_wait_q) begin
-        assert (offered_total == '0 && !pix_valid);
+        assert (offered_total == '0 && !dut.pix_valid);
       end
       if (offer_pad) begin
         assert (closing_q);

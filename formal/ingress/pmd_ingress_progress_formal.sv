@@ -1,4 +1,6 @@
 // Formal harness: input wait of the ingress with its outputs stalled for a bounded time.
+`include "pmd_ingress_env.svh"
+
 module pmd_ingress_progress_formal
   import pmd_pkg::*;
 #(
@@ -9,20 +11,7 @@ module pmd_ingress_progress_formal
     input logic clk_i,
     input logic rst_ni,
 
-    // free choices of the environment
-    input logic [CFG.BINS*COUNT_W-1:0] s_axis_tdata_i,
-    input logic                        s_axis_tuser_i,
-    input logic                        s_axis_tvalid_i,
-    input logic                        admit_i,
-    input logic [  pixel_width(CFG):0] pixels_per_view_i,
-    input logic [  pixel_width(CFG):0] row_pixels_i,
-    input logic [       TIMEOUT_W-1:0] close_timeout_i,
-    input logic                        header_epoch_i,
-    input logic                        header_new_calibration_i,
-    input logic                        header_charge_sharing_i,
-    input logic                        hold_header_i,
-    input logic                        pix_ready_i,
-    input logic                        rec_ready_i
+    `PMD_INGRESS_INPUTS
 );
 
   // SIZES AND PAYLOADS
@@ -33,54 +22,12 @@ module pmd_ingress_progress_formal
   localparam logic [PIX_W:0] PIXELS_MAX = (PIX_W + 1)'(CFG.PIXELS_MAX);
 
   // DESIGN UNDER PROOF
-  logic               s_axis_tready;
-  logic               pix_valid;
-  logic               rec_valid;
-  // only the handshakes take part in this proof
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               header_accept;
-  logic               view_active;
-  raw_pixel_t         pix_data;
-  view_record_t       rec_data;
-  logic         [7:0] events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Only its handshakes take part in this proof.
+  `PMD_INGRESS_OUTPUTS_T
 
-  pmd_ingress #(
-      .CFG          (CFG),
-      .raw_pixel_t  (raw_pixel_t),
-      .view_record_t(view_record_t)
-  ) u_ingress (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .s_axis_tdata_i          (s_axis_tdata_i),
-      .s_axis_tuser_i          (s_axis_tuser_i),
-      .s_axis_tvalid_i         (s_axis_tvalid_i),
-      .s_axis_tready_o         (s_axis_tready),
-      .admit_i                 (admit_i),
-      .pixels_per_view_i       (pixels_per_view_i),
-      .row_pixels_i            (row_pixels_i),
-      .close_timeout_i         (close_timeout_i),
-      .header_epoch_i          (header_epoch_i),
-      .header_new_calibration_i(header_new_calibration_i),
-      .header_charge_sharing_i (header_charge_sharing_i),
-      .hold_header_i           (hold_header_i),
-      .header_accept_o         (header_accept),
-      .view_active_o           (view_active),
-      .pix_valid_o             (pix_valid),
-      .pix_ready_i             (pix_ready_i),
-      .pix_data_o              (pix_data),
-      .rec_valid_o             (rec_valid),
-      .rec_ready_i             (rec_ready_i),
-      .rec_data_o              (rec_data),
-      .ev_view_o               (events[0]),
-      .ev_orphan_o             (events[1]),
-      .ev_cut_o                (events[2]),
-      .ev_gap_o                (events[3]),
-      .ev_truncated_o          (events[4]),
-      .ev_overlong_o           (events[5]),
-      .ev_flux_fault_o         (events[6]),
-      .ev_row_wide_o           (events[7])
-  );
+  ingress_outputs_t dut;
+
+  `PMD_INGRESS_UNIT(pmd_ingress, u_ingress, dut)
 
   // RESET
   // The solver takes this initial value as the first state, to hold reset in step 0 only.
@@ -110,12 +57,12 @@ module pmd_ingress_progress_formal
   logic [ RUN_W-1:0] pixel_wait_q;
   logic [ RUN_W-1:0] gap_q;
 
-  assign beat_waiting = s_axis_tvalid_i && !s_axis_tready;
-  assign beat_taken = s_axis_tvalid_i && s_axis_tready;
+  assign beat_waiting = s_axis_tvalid_i && !dut.s_axis_tready;
+  assign beat_taken = s_axis_tvalid_i && dut.s_axis_tready;
   assign pixel_waiting = beat_waiting && admit_i && !s_axis_tuser_i;
-  assign handed_on = pix_valid && pix_ready_i;
-  assign pix_stalled = pix_valid && !pix_ready_i;
-  assign rec_stalled = rec_valid && !rec_ready_i;
+  assign handed_on = dut.pix_valid && pix_ready_i;
+  assign pix_stalled = dut.pix_valid && !pix_ready_i;
+  assign rec_stalled = dut.rec_valid && !rec_ready_i;
   // a header under a hold is left out, because the hold is released by software
   assign counted = beat_waiting && admit_i && !(s_axis_tuser_i && hold_header_i);
 

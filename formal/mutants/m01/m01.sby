@@ -22,4 +22,5 @@ rtl/pmd_payload.svh
 rtl/pmd_fifo.sv
 rtl/pmd_ingress.sv
 rtl/pmd_ingress_mutant.sv
+pmd_ingress_env.svh
 pmd_ingress_miter.sv

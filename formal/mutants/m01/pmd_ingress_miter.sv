@@ -1,4 +1,6 @@
 // Equivalence miter of the ingress against a mutated copy, with the top level's types.
+`include "pmd_ingress_env.svh"
+
 module pmd_ingress_miter
   import pmd_pkg::*;
 #(
@@ -8,116 +10,23 @@ module pmd_ingress_miter
     input logic rst_ni,
 
     // free choices of the environment, shared by both copies
-    input logic [CFG.BINS*COUNT_W-1:0] s_axis_tdata_i,
-    input logic                        s_axis_tuser_i,
-    input logic                        s_axis_tvalid_i,
-    input logic                        admit_i,
-    input logic [  pixel_width(CFG):0] pixels_per_view_i,
-    input logic [  pixel_width(CFG):0] row_pixels_i,
-    input logic [       TIMEOUT_W-1:0] close_timeout_i,
-    input logic                        header_epoch_i,
-    input logic                        header_new_calibration_i,
-    input logic                        header_charge_sharing_i,
-    input logic                        hold_header_i,
-    input logic                        pix_ready_i,
-    input logic                        rec_ready_i
+    `PMD_INGRESS_INPUTS
 );
 
   // SIZES AND PAYLOADS
   `include "pmd_payload.svh"
 
-  localparam int unsigned EVENTS = 8;
   localparam int unsigned RECORDS = 4;
 
-  // outputs of one copy, in port order
-  typedef struct packed {
-    logic              s_axis_tready;
-    logic              header_accept;
-    logic              view_active;
-    logic              pix_valid;
-    raw_pixel_t        pix_data;
-    logic              rec_valid;
-    view_record_t      rec_data;
-    logic [EVENTS-1:0] events;
-  } outputs_t;
+  `PMD_INGRESS_OUTPUTS_T
 
-  outputs_t gold_out;
-  outputs_t mutant_out;
+  ingress_outputs_t gold_out;
+  ingress_outputs_t mutant_out;
 
   // COPIES
-  pmd_ingress #(
-      .CFG          (CFG),
-      .raw_pixel_t  (raw_pixel_t),
-      .view_record_t(view_record_t)
-  ) gold (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .s_axis_tdata_i          (s_axis_tdata_i),
-      .s_axis_tuser_i          (s_axis_tuser_i),
-      .s_axis_tvalid_i         (s_axis_tvalid_i),
-      .s_axis_tready_o         (gold_out.s_axis_tready),
-      .admit_i                 (admit_i),
-      .pixels_per_view_i       (pixels_per_view_i),
-      .row_pixels_i            (row_pixels_i),
-      .close_timeout_i         (close_timeout_i),
-      .header_epoch_i          (header_epoch_i),
-      .header_new_calibration_i(header_new_calibration_i),
-      .header_charge_sharing_i (header_charge_sharing_i),
-      .hold_header_i           (hold_header_i),
-      .header_accept_o         (gold_out.header_accept),
-      .view_active_o           (gold_out.view_active),
-      .pix_valid_o             (gold_out.pix_valid),
-      .pix_ready_i             (pix_ready_i),
-      .pix_data_o              (gold_out.pix_data),
-      .rec_valid_o             (gold_out.rec_valid),
-      .rec_ready_i             (rec_ready_i),
-      .rec_data_o              (gold_out.rec_data),
-      .ev_view_o               (gold_out.events[0]),
-      .ev_orphan_o             (gold_out.events[1]),
-      .ev_cut_o                (gold_out.events[2]),
-      .ev_gap_o                (gold_out.events[3]),
-      .ev_truncated_o          (gold_out.events[4]),
-      .ev_overlong_o           (gold_out.events[5]),
-      .ev_flux_fault_o         (gold_out.events[6]),
-      .ev_row_wide_o           (gold_out.events[7])
-  );
+  `PMD_INGRESS_UNIT(pmd_ingress, gold, gold_out)
 
-  pmd_ingress_mutant #(
-      .CFG          (CFG),
-      .raw_pixel_t  (raw_pixel_t),
-      .view_record_t(view_record_t)
-  ) mutant (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .s_axis_tdata_i          (s_axis_tdata_i),
-      .s_axis_tuser_i          (s_axis_tuser_i),
-      .s_axis_tvalid_i         (s_axis_tvalid_i),
-      .s_axis_tready_o         (mutant_out.s_axis_tready),
-      .admit_i                 (admit_i),
-      .pixels_per_view_i       (pixels_per_view_i),
-      .row_pixels_i            (row_pixels_i),
-      .close_timeout_i         (close_timeout_i),
-      .header_epoch_i          (header_epoch_i),
-      .header_new_calibration_i(header_new_calibration_i),
-      .header_charge_sharing_i (header_charge_sharing_i),
-      .hold_header_i           (hold_header_i),
-      .header_accept_o         (mutant_out.header_accept),
-      .view_active_o           (mutant_out.view_active),
-      .pix_valid_o             (mutant_out.pix_valid),
-      .pix_ready_i             (pix_ready_i),
-      .pix_data_o              (mutant_out.pix_data),
-      .rec_valid_o             (mutant_out.rec_valid),
-      .rec_ready_i             (rec_ready_i),
-      .rec_data_o              (mutant_out.rec_data),
-      .ev_view_o               (mutant_out.events[0]),
-      .ev_orphan_o             (mutant_out.events[1]),
-      .ev_cut_o                (mutant_out.events[2]),
-      .ev_gap_o                (mutant_out.events[3]),
-      .ev_truncated_o          (mutant_out.events[4]),
-      .ev_overlong_o           (mutant_out.events[5]),
-      .ev_flux_fault_o         (mutant_out.events[6]),
-      .ev_row_wide_o           (mutant_out.events[7])
-  );
+  `PMD_INGRESS_UNIT(pmd_ingress_mutant, mutant, mutant_out)
 
   // PROPERTIES
   // Both copies start from any pair of corresponding states, which covers every shared start

@@ -1,0 +1,1 @@
+../../ingress/pmd_ingress_env.svh
