@@ -149,6 +149,13 @@ of one job side by side.
      - as ``rate_corr_progress``
      - abc pdr, unbounded
      - 245 and 503
+   * - ``log_norm_progress`` (prove_change)
+     - pmd_log_norm with pmd_log_unit
+     - with the charge-sharing mode chosen with each view's first pixel, an input wait of at most
+       3R + 2 cycles (11 at R = 3); latency and order are not part of this task
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 39
    * - ``badpix_progress``
      - pmd_badpix
      - as ``rate_corr_progress``, with an input wait of at most R cycles and a latency of at
@@ -283,11 +290,13 @@ Limits
   the longest wait before issue that a cover run reached at the proof size is 19 cycles against
   the 126 proved. Credits, not only lanes, can hold a ready pixel even with TREADY high, when
   epochs of different degrees are in flight.
-* The log stage's proof holds the charge-sharing mode fixed for a whole run. A mode change
-  between pixels made the proof run for over 25 minutes without an answer, so mode changes are
-  checked in simulation only (``neighbour.mode_change_between_views`` and the soak runs). Its
-  cover task runs with the mode off, where the bounds are reached. With the mode on they were not
-  reached within the cover depth of 30, so the bounds are looser there.
+* With the charge-sharing mode changing at view boundaries, only the log stage's input wait is
+  proved (``prove_change``). Its bound, 3R + 2 cycles, is 11 at R = 3 and 17 at R = 5, where it was
+  proved once outside the test suite, and a bound one cycle lower fails at both. The latency and
+  order properties with mode changes ran for 20 minutes each under pdr, alone, without an answer,
+  so they are checked in simulation only (``neighbour.mode_change_between_views`` and the soak
+  runs). The cover task runs with the mode off, where the bounds are reached. With the mode on they
+  were not reached within the cover depth of 30, so the bounds are looser there.
 * The neighbour bounds are loose. A cover run at R = 3, outside the test suite, reached an input
   wait of 24 cycles and a latency of 28 cycles after due, and neither 28 nor 32 cycles within
   43 steps of reset, against the 64 and 96 proved. The bounds were chosen from the unit's
@@ -323,8 +332,9 @@ Limits
   not closed: the rate corrector is proved at R = 3 only, and its two entries are its formulas
   evaluated at R = 112. Its bound under the neighbour unit's hold will be proved again after the
   rate corrector's change. The ingress entries follow from its proof at R = 3 only by the same
-  formulas. A bad pixel inside a row adds its wait for the right neighbour, and the log stage's
-  entries hold for a fixed charge-sharing mode only.
+  formulas. A bad pixel inside a row adds its wait for the right neighbour. The log stage's
+  latency holds for a fixed charge-sharing mode only, and across a mode change its input wait
+  is 11 cycles, above the R = 7 at which the neighbour unit is proved.
 * A header waits for the pads of a short view, and every pixel or pad handed on restarts the
   R + 2 cycle bound of ``ingress_progress``, so a header waits at most (n + 1) x (R + 2) + n
   cycles, where n is the number of pixels and pads handed on meanwhile. That bound assumes that

@@ -1,6 +1,7 @@
 [tasks]
 prove_off prove
 prove_on prove
+prove_change prove
 cover_off cover
 
 [options]
@@ -16,6 +17,7 @@ cover: smtbmc yices
 prove_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=0 --top pmd_log_norm_progress_formal
 cover_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=0 --top pmd_log_norm_progress_formal
 prove_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=1 --top pmd_log_norm_progress_formal
+prove_change: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_log_table.sv pmd_log_unit.sv pmd_ram_1p.sv pmd_log_norm.sv pmd_stage_progress_formal.sv pmd_log_norm_progress_formal.sv -G STALL_MAX=3 -G CORRECT=2 -G CHECKS=1 --top pmd_log_norm_progress_formal
 prep -top pmd_log_norm_progress_formal
 
 [files]

@@ -4,7 +4,8 @@ module pmd_log_norm_progress_formal
 #(
     parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
     parameter int unsigned STALL_MAX = 3,
-    parameter bit          CORRECT   = 1'b0  // the charge-sharing mode of every pixel
+    parameter int unsigned CORRECT   = 0,  // 0 off, 1 on, 2 chosen view by view
+    parameter logic [2:0]  CHECKS    = 3'b111
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -77,21 +78,48 @@ module pmd_log_norm_progress_formal
   );
 
   // MODE
-  // The mode is fixed for the whole run, and each mode is a task of its own. Mode changes between
-  // pixels make the proof too deep for the engine, so they are left to simulation.
+  // Fixed for the whole run, or chosen with each view's first pixel and held until the next one.
+  // The mode of the first pixel after reset is free.
+  logic mode_q;
+  logic offer_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_waiting_q <= 1'b0;
+    end else begin
+      offer_waiting_q <= in_valid_i && !in_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      mode_q <= in_correct_i;
+    end
+  end
+
   always_comb begin
-    assume (in_correct_i == CORRECT);
+    if (CORRECT < 2) begin
+      assume (in_correct_i == 1'(CORRECT));
+    end else if (rst_ni && in_valid_i && (offer_waiting_q || !in_pixel.tag.view_first)) begin
+      assume (in_correct_i == mode_q);
+    end
   end
 
   // ENVIRONMENT AND BOUNDS
+  // After a mode change a view with charge sharing can follow uncorrected pixels that fill the
+  // pipeline ahead of it, so its first pixel may meet three output stall runs while it issues.
+  localparam int unsigned WAIT_BASE = (CORRECT < 2) ? 1 : 2;
+  localparam int unsigned WAIT_STALLS = (CORRECT < 2) ? 2 : 3;
+
   pmd_stage_progress_formal #(
       .CFG           (CFG),
       .tag_t         (tag_t),
       .STALL_MAX     (STALL_MAX),
-      .WAIT_BASE     (1),
-      .WAIT_STALLS   (2),
+      .WAIT_BASE     (WAIT_BASE),
+      .WAIT_STALLS   (WAIT_STALLS),
       .LATENCY_BASE  (3),
-      .LATENCY_STALLS(4)
+      .LATENCY_STALLS(4),
+      .CHECKS        (CHECKS)
   ) u_progress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -8,7 +8,8 @@ module pmd_stage_progress_formal
     parameter int unsigned WAIT_BASE      = 1,
     parameter int unsigned WAIT_STALLS    = 1,
     parameter int unsigned LATENCY_BASE   = 6,
-    parameter int unsigned LATENCY_STALLS = 3
+    parameter int unsigned LATENCY_STALLS = 3,
+    parameter logic [2:0]  CHECKS         = 3'b111  // order, latency and input wait
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -135,13 +136,13 @@ module pmd_stage_progress_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni && started_q) begin
-      if (in_waiting) begin
+      if (CHECKS[0] && in_waiting) begin
         assert (wait_run_q < WAIT_BOUND);
       end
-      if (watching_q) begin
+      if (CHECKS[1] && watching_q) begin
         assert (age_q < LATENCY_BOUND);
       end
-      if (out_taken) begin
+      if (CHECKS[2] && out_taken) begin
         assert (out_seq_i == out_seq_q);
       end
     end
