@@ -134,6 +134,13 @@ of one job side by side.
      - BINS 2, PIXELS_MAX 256, R = 3
      - abc pdr, unbounded
      - 109 and 145
+   * - ``rate_corr_progress`` (prove_change)
+     - pmd_rate_corr
+     - with the pile-up mode chosen freely for every pixel, an input wait of at most 9 cycles and
+       pixels in order; the latency is left to ``rate_corr_change``
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 239
    * - ``rate_corr_change`` (``formal/front/long``, outside CI)
      - pmd_rate_corr
      - as ``rate_corr_progress``, with the pile-up mode chosen freely for every pixel: an input
@@ -306,6 +313,12 @@ Limits
   the same bounds in simulation with R taken as the longest output stall seen so far. A proof at
   one R covers that check only while the longest stall seen is R, so the check is proved for
   runs whose longest stall is 3 or 7 cycles, and is stricter than any proof for the others.
+* ``rate_corr_change`` stays outside CI for its latency bound. Its input wait and order alone
+  take 101 and 142 s under pdr, and together (239 s) they run in CI as ``prove_change`` of
+  ``rate_corr_progress``. The latency property alone, with the tag of a waiting pixel left free
+  (which only widens the environment), ran for 25 minutes on one core without an answer. The
+  log stage's properties across a mode change showed the same pattern. No helper invariants for
+  k-induction were written for either stage.
 * The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
   worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
   They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose

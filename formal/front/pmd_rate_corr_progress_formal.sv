@@ -4,7 +4,8 @@ module pmd_rate_corr_progress_formal
 #(
     parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
     parameter int unsigned STALL_MAX = 3,
-    parameter int unsigned PILEUP    = 0  // 0 off, 1 on, 2 chosen pixel by pixel
+    parameter int unsigned PILEUP    = 0,  // 0 off, 1 on, 2 chosen pixel by pixel
+    parameter logic [2:0]  CHECKS    = 3'b111
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -86,7 +87,8 @@ module pmd_rate_corr_progress_formal
       .WAIT_BASE     (WAIT_BASE),
       .WAIT_STALLS   (1),
       .LATENCY_BASE  (LATENCY_BASE),
-      .LATENCY_STALLS(3)
+      .LATENCY_STALLS(3),
+      .CHECKS        (CHECKS)
   ) u_progress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

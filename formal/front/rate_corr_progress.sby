@@ -1,6 +1,7 @@
 [tasks]
 prove_off prove
 prove_on prove
+prove_change prove
 cover_off cover
 cover_on cover
 cover_change cover
@@ -20,6 +21,7 @@ cover: smtbmc yices
 prove_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=0 --top pmd_rate_corr_progress_formal
 cover_off: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=0 --top pmd_rate_corr_progress_formal
 prove_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=1 --top pmd_rate_corr_progress_formal
+prove_change: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=2 -G CHECKS=5 --top pmd_rate_corr_progress_formal
 cover_on: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=1 --top pmd_rate_corr_progress_formal
 cover_change: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=256 pmd_pkg.sv pmd_ram_1r1w.sv pmd_rate_corr.sv pmd_stage_progress_formal.sv pmd_rate_corr_progress_formal.sv -G STALL_MAX=3 -G PILEUP=2 --top pmd_rate_corr_progress_formal
 prep -top pmd_rate_corr_progress_formal
