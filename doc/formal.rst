@@ -125,6 +125,15 @@ of one job side by side.
      - GROUPS 4, PIXELS_MAX 256, BINS 4
      - smtbmc, induction depth 1, unbounded
      - in the ``loader`` run of ``view_seq``
+   * - ``table_copy`` (bins2, control), ``table_copy_wide`` (``formal/table_copy/long``, bins4,
+       outside CI)
+     - pmd_rate_corr, pmd_neighbour, pmd_log_norm, pmd_coef_store
+     - in every state the next state and the outputs of the four units are the same whether
+       the copy bit of a write to a table without copies (COEF or an unused code) is kept or
+       cleared; the control task inverts the copy bit of the tables with copies and must fail
+     - LANES 4, PIXELS_MAX 256 at BINS 2, and at BINS 4 outside CI
+     - abc SAT sweeping, then pdr (control smtbmc), one step, unbounded
+     - 332 and 139, and 1,251 for bins4
    * - ``rate_corr_progress`` (prove_off, prove_on, covers)
      - pmd_rate_corr
      - with the output stalled at most R cycles in a row, a held input waits at most 4 cycles
@@ -231,7 +240,11 @@ of one job side by side.
      - 6 to 37
 
 ``make -j3 formal`` took 563 s (9.4 min) in all, most of it the ``prove_on`` task of
-``log_norm_progress``.
+``log_norm_progress``. The ``table_copy`` tasks and the ``prove_change`` tasks of
+``rate_corr_progress`` and ``log_norm_progress`` were added after that run and were timed one at a
+time on one core of the same machine, as were the ``table_copy_wide`` tasks of ``make
+formal-long``. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
+to the proof.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -243,6 +256,17 @@ the cycles each still needs, which drops by at least one in every cycle: an outp
 up the stall allowance, an output handshake moves every pixel behind it up one place, and a
 cycle without an output pixel always issues, writes or lands a step. The proof then needs only
 that the potential fits within the bound when the wait starts or the pixel becomes due.
+
+The ``table_copy`` proof compares two builds of one harness that holds the four units on the
+table write bus, one that passes every copy bit on and one that clears the copy bit of a write to
+a table without copies. After elaboration each build has every register and every word of the
+flop RAMs cut into a free input, its value, and an output, its next value, so both are
+combinational and share all their free inputs, register values included. A miter asserts that
+every output and every next value agree. As that holds for every register value, the units take
+the same path from any start state, whatever the copy bit of such a write. The harness holds
+the reset inactive, because a reset loads only constants and no logic reads it otherwise. SAT
+sweeping merges the logic that the two builds share, and the rest, the write decode of the RAM
+words, is left to pdr.
 
 Harness assumptions
 -------------------
@@ -373,6 +397,9 @@ Limits
 * A START writes the staged parameters into the record of the epoch that is not active, also
   for a list that is refused later. No view samples that epoch before a commit, and the next
   list's START writes the record again, so the values of a refused list are never read.
+* The ``table_copy`` proof reads the flop model of the RAM wrappers, so a build with
+  ``PMD_MACROS`` is not covered. Its BINS 4 task runs outside CI, and BINS 6 is not proved: its
+  model build alone ran for over 20 minutes, and the run was stopped.
 * Table ownership is proved at the selects of the sequencer. That the rate corrector reads
   PILEUP with the select of the pixel's own epoch is checked in simulation only (the pile-up
   runs of ``dv/top/tests_pileup.mk``).

@@ -522,10 +522,15 @@ Survivors
   to ``logic``), and the sink is not equivalent at its outputs in any case. The miter of
   ``formal/mutants/m52/`` proves the mutated sink equal to the original at BINS 2, 4 and 6 on
   every output except the copy bit of a write to a table without copies, which it leaves free.
-  The rest of the argument was read from the RTL, not proved. Every reader of the copy bit
-  gates it with its own table: the MAP write of ``pmd_coef_store``, the AIR write of
-  ``pmd_log_norm``, the BAD RAM write of ``pmd_neighbour`` and the RATE and PILEUP RAM writes of
-  ``pmd_rate_corr``. The other readers are assertions, and they exclude COEF writes.
+  The ``table_copy`` proof (``doc/formal.rst``) proves that no unit on the table write bus reads
+  that bit: the rate corrector, the neighbour unit, the log stage and the coefficient store take
+  the same next state and give the same outputs whether the bit is kept or cleared, in every
+  state, at BINS 2 in ``make formal`` and at BINS 4 in ``make formal-long``. The two proofs
+  together give the equivalence of the mutant at BINS 2 and 4. BINS 6, which the miter covers,
+  is not covered by ``table_copy``. They read the flop
+  model of the RAM wrappers, not the macro models of ``PMD_MACROS``. The only other readers of
+  the bit are assertions of ``pmd_cal_loader`` and ``pmd_top``, which exclude COEF writes (read
+  from the RTL, and without effect on the design).
 
 Miter proofs
 ------------
@@ -534,8 +539,9 @@ Where eqy cannot close a proof, the row is proved with a miter of our own, and t
 in for eqy. The runner builds a copy of ``rtl/`` with the fault applied to the row's file and
 the module renamed with the suffix ``_mutant``. The harness in ``formal/mutants/<id>/`` holds the
 original as ``gold`` and the copy as ``mutant``, drives both from the same free inputs and the
-same reset, and asserts every output equal. The M52 miter is the one exception, as its survivor
-entry says.
+same reset, and asserts every output equal. The M52 miter is the one exception: it leaves the
+copy bit of a write to a table without copies free, and the ``table_copy`` proof of ``make
+formal`` covers that bit, as its survivor entry says.
 
 Where the mutated unit can only be proved inside its parent (M41 in ``pmd_log_norm``), the runner
 also writes a copy of the parent, renamed with the suffix ``_mutant``, that instantiates the
