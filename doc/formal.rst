@@ -125,6 +125,15 @@ of one job side by side.
      - GROUPS 4, PIXELS_MAX 256, BINS 4
      - smtbmc, induction depth 1, unbounded
      - in the ``loader`` run of ``view_seq``
+   * - ``table_copy`` (bins2, control), ``table_copy_wide`` (``formal/table_copy/long``, bins4,
+       outside CI)
+     - pmd_rate_corr, pmd_neighbour, pmd_log_norm, pmd_coef_store
+     - in every state the next state and the outputs of the four units are the same whether
+       the copy bit of a write to a table without copies (COEF or an unused code) is kept or
+       cleared; the control task inverts the copy bit of the tables with copies and must fail
+     - LANES 4, PIXELS_MAX 256 at BINS 2, and at BINS 4 outside CI
+     - abc SAT sweeping, then pdr (control smtbmc), one step, unbounded
+     - 332 and 139, and 1,251 for bins4
    * - ``rate_corr_progress`` (prove_off, prove_on, covers)
      - pmd_rate_corr
      - with the output stalled at most R cycles in a row, a held input waits at most 4 cycles
@@ -134,6 +143,13 @@ of one job side by side.
      - BINS 2, PIXELS_MAX 256, R = 3
      - abc pdr, unbounded
      - 109 and 145
+   * - ``rate_corr_progress`` (prove_change)
+     - pmd_rate_corr
+     - with the pile-up mode chosen freely for every pixel, an input wait of at most 9 cycles and
+       pixels in order; the latency is left to ``rate_corr_change``
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 239
    * - ``rate_corr_change`` (``formal/front/long``, outside CI)
      - pmd_rate_corr
      - as ``rate_corr_progress``, with the pile-up mode chosen freely for every pixel: an input
@@ -149,6 +165,13 @@ of one job side by side.
      - as ``rate_corr_progress``
      - abc pdr, unbounded
      - 245 and 503
+   * - ``log_norm_progress`` (prove_change)
+     - pmd_log_norm with pmd_log_unit
+     - with the charge-sharing mode chosen with each view's first pixel, an input wait of at most
+       3R + 2 cycles (11 at R = 3); latency and order are not part of this task
+     - as ``rate_corr_progress``
+     - abc pdr, unbounded
+     - 39
    * - ``badpix_progress``
      - pmd_badpix
      - as ``rate_corr_progress``, with an input wait of at most R cycles and a latency of at
@@ -217,7 +240,11 @@ of one job side by side.
      - 6 to 37
 
 ``make -j3 formal`` took 563 s (9.4 min) in all, most of it the ``prove_on`` task of
-``log_norm_progress``.
+``log_norm_progress``. The ``table_copy`` tasks and the ``prove_change`` tasks of
+``rate_corr_progress`` and ``log_norm_progress`` were added after that run and were timed one at a
+time on one core of the same machine, as were the ``table_copy_wide`` tasks of ``make
+formal-long``. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
+to the proof.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -229,6 +256,17 @@ the cycles each still needs, which drops by at least one in every cycle: an outp
 up the stall allowance, an output handshake moves every pixel behind it up one place, and a
 cycle without an output pixel always issues, writes or lands a step. The proof then needs only
 that the potential fits within the bound when the wait starts or the pixel becomes due.
+
+The ``table_copy`` proof compares two builds of one harness that holds the four units on the
+table write bus, one that passes every copy bit on and one that clears the copy bit of a write to
+a table without copies. After elaboration each build has every register and every word of the
+flop RAMs cut into a free input, its value, and an output, its next value, so both are
+combinational and share all their free inputs, register values included. A miter asserts that
+every output and every next value agree. As that holds for every register value, the units take
+the same path from any start state, whatever the copy bit of such a write. The harness holds
+the reset inactive, because a reset loads only constants and no logic reads it otherwise. SAT
+sweeping merges the logic that the two builds share, and the rest, the write decode of the RAM
+words, is left to pdr.
 
 Harness assumptions
 -------------------
@@ -283,11 +321,13 @@ Limits
   the longest wait before issue that a cover run reached at the proof size is 19 cycles against
   the 126 proved. Credits, not only lanes, can hold a ready pixel even with TREADY high, when
   epochs of different degrees are in flight.
-* The log stage's proof holds the charge-sharing mode fixed for a whole run. A mode change
-  between pixels made the proof run for over 25 minutes without an answer, so mode changes are
-  checked in simulation only (``neighbour.mode_change_between_views`` and the soak runs). Its
-  cover task runs with the mode off, where the bounds are reached. With the mode on they were not
-  reached within the cover depth of 30, so the bounds are looser there.
+* With the charge-sharing mode changing at view boundaries, only the log stage's input wait is
+  proved (``prove_change``). Its bound, 3R + 2 cycles, is 11 at R = 3 and 17 at R = 5, where it was
+  proved once outside the test suite, and a bound one cycle lower fails at both. The latency and
+  order properties with mode changes ran for 20 minutes each under pdr, alone, without an answer,
+  so they are checked in simulation only (``neighbour.mode_change_between_views`` and the soak
+  runs). The cover task runs with the mode off, where the bounds are reached. With the mode on they
+  were not reached within the cover depth of 30, so the bounds are looser there.
 * The neighbour bounds are loose. A cover run at R = 3, outside the test suite, reached an input
   wait of 24 cycles and a latency of 28 cycles after due, and neither 28 nor 32 cycles within
   43 steps of reset, against the 64 and 96 proved. The bounds were chosen from the unit's
@@ -297,6 +337,12 @@ Limits
   the same bounds in simulation with R taken as the longest output stall seen so far. A proof at
   one R covers that check only while the longest stall seen is R, so the check is proved for
   runs whose longest stall is 3 or 7 cycles, and is stricter than any proof for the others.
+* ``rate_corr_change`` stays outside CI for its latency bound. Its input wait and order alone
+  take 101 and 142 s under pdr, and together (239 s) they run in CI as ``prove_change`` of
+  ``rate_corr_progress``. The latency property alone, with the tag of a waiting pixel left free
+  (which only widens the environment), ran for 25 minutes on one core without an answer. The
+  log stage's properties across a mode change showed the same pattern. No helper invariants for
+  k-induction were written for either stage.
 * The front-end bounds are proved at BINS 2 and R = 3 only. The formulas in R are fitted to the
   worst cases that cover runs reached at R = 3 and R = 5, and are not proved for other values.
   They do not hold at R = 0 for ``rate_corr_progress`` and ``log_norm_progress``, whose
@@ -323,8 +369,9 @@ Limits
   not closed: the rate corrector is proved at R = 3 only, and its two entries are its formulas
   evaluated at R = 112. Its bound under the neighbour unit's hold will be proved again after the
   rate corrector's change. The ingress entries follow from its proof at R = 3 only by the same
-  formulas. A bad pixel inside a row adds its wait for the right neighbour, and the log stage's
-  entries hold for a fixed charge-sharing mode only.
+  formulas. A bad pixel inside a row adds its wait for the right neighbour. The log stage's
+  latency holds for a fixed charge-sharing mode only, and across a mode change its input wait
+  is 11 cycles, above the R = 7 at which the neighbour unit is proved.
 * A header waits for the pads of a short view, and every pixel or pad handed on restarts the
   R + 2 cycle bound of ``ingress_progress``, so a header waits at most (n + 1) x (R + 2) + n
   cycles, where n is the number of pixels and pads handed on meanwhile. That bound assumes that
@@ -350,6 +397,9 @@ Limits
 * A START writes the staged parameters into the record of the epoch that is not active, also
   for a list that is refused later. No view samples that epoch before a commit, and the next
   list's START writes the record again, so the values of a refused list are never read.
+* The ``table_copy`` proof reads the flop model of the RAM wrappers, so a build with
+  ``PMD_MACROS`` is not covered. Its BINS 4 task runs outside CI, and BINS 6 is not proved: its
+  model build alone ran for over 20 minutes, and the run was stopped.
 * Table ownership is proved at the selects of the sequencer. That the rate corrector reads
   PILEUP with the select of the pixel's own epoch is checked in simulation only (the pile-up
   runs of ``dv/top/tests_pileup.mk``).
