@@ -3,7 +3,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from pmd_tb import (CTRL, DESC_BASE_HI, DESC_BASE_LO, DESC_COUNT, EVENT_LAG, ID, IRQ_COMMIT_DONE,
                     IRQ_ENABLE, IRQ_LOAD_DONE, IRQ_STATUS, LOAD_BUSY, LOAD_CTRL, LOAD_START,
-                    LOAD_STATUS, GAP_COUNT, ORPHAN_COUNT, PIXELS_PER_VIEW, ROW_PIXELS, STAT_FLAG_COUNT,
+                    LOAD_STATUS, CUT_COUNT, GAP_COUNT, ORPHAN_COUNT, PIXELS_PER_VIEW, ROW_PIXELS, STAT_FLAG_COUNT,
                     STAT_MAX, STAT_MIN, STAT_SUMMARY, STAT_VIEW, VIEW_CLOSE_TIMEOUT, X_MAX,
                     Testbench, TestbenchError)
 from test_loader import ready
@@ -439,6 +439,51 @@ async def test_stat_read_at_trailer(dut):
     tb.log.info("%d STAT reads met a trailer handshake, %d consistent snapshots", straddled, snapshots)
     assert straddled and snapshots
     tb.set_backpressure(0)
+    await tb.finish()
+
+
+# COUNTER READS AT CUT BEATS
+@cocotb.test()
+async def test_cut_read_after_beat(dut):
+    """CUT_COUNT read with its first access cycle 0 to 3 cycles after a cut beat's handshake."""
+    ppv = 8
+    tb, calibration, stream = await ready(dut, seed=211, ppv=ppv, timeout=400)
+    starts, beats = [], []
+
+    async def watch_reads():
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        cycle = tb.cycle
+        while True:
+            await RisingEdge(dut.clk_i)
+            cycle += 1
+            if dut.s_axis_tvalid.value and dut.s_axis_tready.value:
+                beats.append((cycle, int(dut.s_axis_tuser.value)))
+            if dut.s_apb_psel.value and dut.s_apb_penable.value and not dut.s_apb_pready.value \
+                    and not dut.s_apb_pwrite.value and int(dut.s_apb_paddr.value) == CUT_COUNT:
+                starts.append(cycle)
+
+    watcher = cocotb.start_soon(watch_reads())
+    tb.set_input_gaps(0.6, burst=3)
+    rng = tb.random
+    for _ in range(6):
+        stream.view(ppv, pixels=stream.pixels(ppv + 60))
+        while tb.source.count():
+            await tb.read(CUT_COUNT)
+            await tb.cycles(rng.randint(0, 3))
+        await tb.wait_input_sent()
+    tb.set_input_gaps(0)
+    watcher.cancel()
+
+    # a pixel beat whose received count is above PPV is a cut beat
+    cuts, received = set(), 0
+    for cycle, tuser in beats:
+        received = 0 if tuser else received + 1
+        if received > ppv:
+            cuts.add(cycle)
+    offsets = {start - beat for start in starts for beat in cuts if 0 <= start - beat <= 3}
+    tb.log.info("%d CUT_COUNT reads, offsets from a cut beat %s", len(starts), sorted(offsets))
+    assert {0, 1, 2} <= offsets, f"reads met cut beats only at offsets {sorted(offsets)}"
     await tb.finish()
 
 

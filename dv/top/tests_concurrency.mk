@@ -8,6 +8,7 @@ $(eval $(call top_test,concurrency.load_done_at_header,default,test_concurrency,
 $(eval $(call top_test,concurrency.enable_clear_during_pads,default,test_concurrency,test_enable_clear_during_pads,))
 $(eval $(call top_test,concurrency.timeout_below_idle_count,default,test_concurrency,test_timeout_below_idle_count,))
 $(eval $(call top_test,concurrency.stat_read_at_trailer,default,test_concurrency,test_stat_read_at_trailer,))
+$(eval $(call top_test,concurrency.cut_read_after_beat,default,test_concurrency,test_cut_read_after_beat,))
 $(eval $(call top_test,concurrency.reset_during_apb_write,default,test_concurrency,test_reset_during_apb_write,))
 $(eval $(call top_test,concurrency.apb_outputs_outside_completion,default,test_concurrency,test_apb_outputs_outside_completion,))
 $(eval $(call top_test,concurrency.strobed_start_and_w1c,default,test_concurrency,test_strobed_start_and_w1c,))
