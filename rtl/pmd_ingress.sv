@@ -352,28 +352,17 @@ module pmd_ingress
   );
 
   // EVENTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ev_view_o       <= 1'b0;
-      ev_orphan_o     <= 1'b0;
-      ev_cut_o        <= 1'b0;
-      ev_gap_o        <= 1'b0;
-      ev_truncated_o  <= 1'b0;
-      ev_overlong_o   <= 1'b0;
-      ev_flux_fault_o <= 1'b0;
-      ev_row_wide_o   <= 1'b0;
-    end else begin
-      ev_view_o <= header_accept;
-      ev_orphan_o <= orphan_take;
-      ev_cut_o <= cut_take;
-      ev_gap_o <= header_accept && gap;
-      ev_truncated_o <= close_fire && truncated_q;
-      ev_overlong_o <= close_fire && overlong_q;
-      ev_flux_fault_o <= (header_accept && !TWO_BEAT_HEADER && flux_zero) ||
-          (flux_take && flux_zero) || flux_abort;
-      ev_row_wide_o <= header_accept && wide && header_charge_sharing_i;
-    end
-  end
+  // The events leave unregistered, so that the counters and interrupt bits that they drive
+  // change at the edge that ends the handshake, as a register read expects.
+  assign ev_view_o       = header_accept;
+  assign ev_orphan_o     = orphan_take;
+  assign ev_cut_o        = cut_take;
+  assign ev_gap_o        = header_accept && gap;
+  assign ev_truncated_o  = close_fire && truncated_q;
+  assign ev_overlong_o   = close_fire && overlong_q;
+  assign ev_flux_fault_o = (header_accept && !TWO_BEAT_HEADER && flux_zero) ||
+      (flux_take && flux_zero) || flux_abort;
+  assign ev_row_wide_o   = header_accept && wide && header_charge_sharing_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

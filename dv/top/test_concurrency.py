@@ -187,14 +187,15 @@ async def test_irq_event_at_w1c_edge(dut):
         status = await tb.read(IRQ_STATUS, check=False)
         kept = bool(status & IRQ_SEQ_GAP)
         tb.log.info("gap header %+d cycles from the W1C edge: SEQ_GAP %s", offset, "set" if kept else "clear")
-        # the event sets its bit at the edge after the header's handshake
-        if kept != (offset >= -1):
+        # The event sets its bit at the edge that ends the header's handshake cycle. At the W1C
+        # edge itself the event wins, and an earlier edge is cleared by the write.
+        if kept != (offset >= 0):
             wrong.append(f"{offset:+d}: {'set' if kept else 'clear'}")
         await tb.drain()
 
     assert not wrong, f"SEQ_GAP after a gap header at these offsets from the W1C edge: {', '.join(wrong)}"
     assert probe.failures == [], probe.failures[:3]
-    assert {-2, -1} <= offsets, f"the sweep missed the W1C edge (offsets {sorted(offsets)})"
+    assert {-1, 0} <= offsets, f"the sweep missed the W1C edge (offsets {sorted(offsets)})"
     await tb.check_registers([GAP_COUNT])
     stream.view(ppv)
     await tb.finish()
