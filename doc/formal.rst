@@ -125,13 +125,13 @@ of one job side by side.
      - GROUPS 4, PIXELS_MAX 256, BINS 4
      - smtbmc, induction depth 1, unbounded
      - in the ``loader`` run of ``view_seq``
-   * - ``table_copy`` (bins2, control), ``table_copy_wide`` (``formal/table_copy/long``, bins4,
-       outside CI)
+   * - ``table_copy`` (bins2, control) and ``table_copy_wide`` (bins4), both in
+       ``formal/table_copy/long`` and outside CI
      - pmd_rate_corr, pmd_neighbour, pmd_log_norm, pmd_coef_store
      - in every state the next state and the outputs of the four units are the same whether
        the copy bit of a write to a table without copies (COEF or an unused code) is kept or
        cleared; the control task inverts the copy bit of the tables with copies and must fail
-     - LANES 4, PIXELS_MAX 256 at BINS 2, and at BINS 4 outside CI
+     - LANES 4, PIXELS_MAX 256, BINS 2 and 4
      - abc SAT sweeping, then pdr (control smtbmc), one step, unbounded
      - 332 and 139, and 1,251 for bins4
    * - ``rate_corr_progress`` (prove_off, prove_on, covers)
@@ -242,8 +242,9 @@ of one job side by side.
 ``make -j3 formal`` took 563 s (9.4 min) in all, most of it the ``prove_on`` task of
 ``log_norm_progress``. The ``table_copy`` tasks and the ``prove_change`` tasks of
 ``rate_corr_progress`` and ``log_norm_progress`` were added after that run and were timed one at a
-time on one core of the same machine, as were the ``table_copy_wide`` tasks of ``make
-formal-long``. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
+time on one core of the same machine, as were the ``table_copy_wide`` tasks. The ``table_copy`` tasks run in ``make formal-long``
+because their 471 s of one core would lengthen CI on two cores, and the mutant row that they
+support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit

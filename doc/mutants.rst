@@ -525,7 +525,7 @@ Survivors
   The ``table_copy`` proof (``doc/formal.rst``) proves that no unit on the table write bus reads
   that bit: the rate corrector, the neighbour unit, the log stage and the coefficient store take
   the same next state and give the same outputs whether the bit is kept or cleared, in every
-  state, at BINS 2 in ``make formal`` and at BINS 4 in ``make formal-long``. The two proofs
+  state, at BINS 2 and at BINS 4 in ``make formal-long``. The two proofs
   together give the equivalence of the mutant at BINS 2 and 4. BINS 6, which the miter covers,
   is not covered by ``table_copy``. They read the flop
   model of the RAM wrappers, not the macro models of ``PMD_MACROS``. The only other readers of
@@ -541,7 +541,7 @@ the module renamed with the suffix ``_mutant``. The harness in ``formal/mutants/
 original as ``gold`` and the copy as ``mutant``, drives both from the same free inputs and the
 same reset, and asserts every output equal. The M52 miter is the one exception: it leaves the
 copy bit of a write to a table without copies free, and the ``table_copy`` proof of ``make
-formal`` covers that bit, as its survivor entry says.
+formal-long`` covers that bit, as its survivor entry says.
 
 Where the mutated unit can only be proved inside its parent (M41 in ``pmd_log_norm``), the runner
 also writes a copy of the parent, renamed with the suffix ``_mutant``, that instantiates the
