@@ -715,12 +715,7 @@ class Soak:
         tb.ram.set_read_latency(0.02, burst=2, latency=(2, 4))
         with self.side_draws():
             plan = self.plan_full(active=self.setup)
-        commits = tb.commits_seen
-        await self.start(plan)
-        status = await tb.wait_list_end()
-        self.settle(plan, status)
-        await tb.wait_commit(commits)
-        await tb.cycles(EVENT_LAG + 8)
+        await self.load_full(plan)
         await tb.write(CTRL, 1)
         await self.memory_speed(fast=False)
 
@@ -896,20 +891,25 @@ class Soak:
         self.timeout = self.base_timeout
         await tb.configure(pixels_per_view=self.ppv, row_pixels=self.rng.choice((16, 64)),
                            timeout=self.timeout, enable=False)
-        plan = self.plan_full()
-        commits = tb.commits_seen
-        await self.start(plan)
-        self.feeding = True
-        status = await tb.wait_list_end()
-        self.settle(plan, status)
-        await tb.wait_commit(commits)
-        await tb.cycles(EVENT_LAG + 8)
+        await self.load_full(self.plan_full(), feeding=True)
 
         # Input is enabled only after the first commit. The testbench places a commit taken with
         # no view active after the beats of its window, so a beat accepted in the cycles right
         # after the commit that sets CALIBRATED would reach the model ahead of it.
         await tb.write(CTRL, 1)
         await self.memory_speed(fast=False)
+
+    async def load_full(self, plan, feeding=False):
+        """Runs a full list to its commit; feeding starts the input traffic once it is STARTed."""
+        tb = self.tb
+        commits = tb.commits_seen
+        await self.start(plan)
+        if feeding:
+            self.feeding = True
+        status = await tb.wait_list_end()
+        self.settle(plan, status)
+        await tb.wait_commit(commits)
+        await tb.cycles(EVENT_LAG + 8)
 
     async def memory_speed(self, fast):
         ram = self.tb.ram
