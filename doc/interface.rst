@@ -54,7 +54,8 @@ register windows. PIXELS_MAX must be a multiple of 64 because the bad-pixel
 map is stored 64 pixels a word, and we keep it a power of two.
 
 ROW_MAX is the longest row for which the neighbour modes (charge-sharing
-compensation) can run. It sizes the line buffers of the neighbour unit.
+compensation and 2x2 binning) can run. It sizes the line buffers of the
+neighbour unit and the row of partial block sums.
 
 The top level also takes ADDR_W (AXI address width, default 32, up to 64) and
 ID_W (AXI ID width, default 4).
@@ -104,6 +105,27 @@ and 14 with a mode on) this is 14 cycles a pixel at 425 MHz over a view of
 input and at the output, and the ``throughput.charge_sharing`` and
 ``throughput.pileup`` runs repeat it with charge sharing on and with both
 modes on.
+
+With 2x2 binning in effect (see 2x2 binning), the count-rate corrector and
+the neighbour unit still take every physical pixel at F cycles, with F as
+above for the other modes of the view, and the log unit, the replacer, the
+lanes and the output see one beat a block. The blocks of a block row are
+formed while its second row arrives, one every two pixels, so the lanes may
+limit that row. With W = ROW_PIXELS, H = ceil(PPV / W), BW = ceil(W / 2) and
+BH = ceil(H / 2), a binned view of PPV input pixels takes at most
+
+.. code-block:: text
+
+   BH * (W * F + max(W * F, BW * ROUNDS(d) + F)) + W * F + 2
+
+cycles between equivalent points of consecutive back-to-back views. At the
+default build and degree 3 with W = 64 and PPV = 4,096 this is 27,394 cycles
+(6.69 an input pixel) with binning alone and 49,922 cycles (12.19 an input
+pixel) with binning and charge sharing or pile-up correction, both inside
+the 14 cycles an input pixel of a view without binning. The
+``throughput.binning`` and ``throughput.binning.all_modes`` runs check the
+bound and the 14 cycles an input pixel at the default build, and
+``throughput.binning.bins2`` and ``.bins6`` the bound on those builds.
 
 The count-rate corrector runs one schedule a mode. When a pixel's pile-up
 mode differs from that of the pixel before it, which happens only at the
@@ -339,7 +361,9 @@ on every cycle with TVALID high, whether or not the beat is accepted, so a view
 that the block itself stalls (output backpressure, ENABLE clear) is never
 closed early.
 
-Every view yields exactly PPV pixel beats and then one trailer, in order.
+Every view yields exactly PPV pixel beats and then one trailer, in order,
+or, with 2x2 binning in effect, exactly one beat a block and then the
+trailer (see 2x2 binning).
 Pixel beats are handled as follows:
 
 * Pixel beats 0 to PPV - 1 of an open view are accepted pixels. The pixel
@@ -450,9 +474,9 @@ flag bit    pixel flag      summary bit  view summary
 ==========  ==============  ===========  =============================
 
 NEW_CALIBRATION marks the first view whose header sampled a newly committed
-set. ROW_WIDE marks a view whose epoch has charge sharing on but whose
-ROW_PIXELS is above ROW_MAX, so that the view ran with charge sharing off
-(see Run-time modes). PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
+set. ROW_WIDE marks a view whose epoch has charge sharing or binning on but
+whose ROW_PIXELS is above ROW_MAX, so that the view ran with both off (see
+Run-time modes). PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
 mask 0x5F (every flag but PADDED).
 
 A pad pixel beat has every material 0 and flags exactly 0x20. No stage sets
@@ -465,20 +489,25 @@ Run-time modes
 The modes of the later work are enabled by the MODES staging parameter, so a
 mode changes only at a commit, between views. Every mode is off after reset,
 and with every mode off the block computes and emits exactly what it does
-without them. Two modes are built: charge-sharing compensation
+without them. Three modes are built: charge-sharing compensation
 (MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit,
-and spectral pile-up correction (MODES.PILEUP), which runs in the count-rate
-corrector and reads the PILEUP table. Pile-up correction is in effect for
+spectral pile-up correction (MODES.PILEUP), which runs in the count-rate
+corrector and reads the PILEUP table, and 2x2 binning (MODES.BINNING), which
+runs in the neighbour unit and the log unit and changes the output geometry.
+Any combination of them may be on. Pile-up correction is in effect for
 every view whose epoch has PILEUP set. A commit that would enable a mode
-whose table copy in the new epoch is not loaded is refused (see Tables that
-a mode needs).
+whose table copy in the new epoch is not loaded, or that changes the binning
+enable without loading AIR and MAP, is refused (see Tables that a mode
+needs).
 
 Charge sharing is in effect for a view when CHARGE_SHARING is set in the
 view's epoch and the ROW_PIXELS value sampled at its header is at most
-ROW_MAX. When CHARGE_SHARING is set and ROW_PIXELS is above ROW_MAX, the view
-runs with charge sharing off, its trailer carries ROW_WIDE, and
+ROW_MAX, and binning likewise when BINNING is set. When CHARGE_SHARING or
+BINNING is set and ROW_PIXELS is above ROW_MAX, the view runs with charge
+sharing and binning off, its trailer carries ROW_WIDE, and
 IRQ_STATUS.ROW_WIDE is set at the edge at which a view-number gap of the
-same header would set SEQ_GAP.
+same header would set SEQ_GAP. A view whose epoch has only PILEUP set never
+reports ROW_WIDE.
 
 The neighbour unit sits between the count-rate correction and the log unit.
 Its behaviour is seen at the ports as follows:
@@ -508,6 +537,14 @@ Its behaviour is seen at the ports as follows:
   overtake the one before it.
 * Held pixels are in flight, so a list waits for them as for any other pixel,
   and a reset discards them with every other pixel in flight.
+* With binning in effect the release rules above apply to the physical
+  pixels, which then enter the block formation. A block leaves once its
+  last member that is a pixel of the view has arrived, and the blocks of
+  the last block row that have no member left to arrive leave after the
+  view's last pixel, without waiting for the next view. Blocks and pixels
+  leave in the order of their views whatever the modes, and the first pixel
+  of the next view is taken only after every block of the view before has
+  been formed.
 
 The line buffers are never cleared. A buffer entry is read only after a pixel
 of the same view has written it.
@@ -601,6 +638,105 @@ before. t_b replaces the corrected count as
 the log input in Normalization and clamps. Flat regions, frame edges and
 bad or padded neighbours give De_b = Dc_b = 0 and so t_b = m_b.
 
+2x2 binning
+~~~~~~~~~~~
+
+With binning in effect for a view (see Run-time modes), the block sums
+every 2 x 2 group of physical pixels into one output pixel, a block. The
+view is a frame of W = ROW_PIXELS columns and H = ceil(PPV / W) rows, and
+position (r, c) of the frame is p = r * W + c. A position with p < PPV is a
+pixel of the view (an accepted pixel or a pad), and a position with
+p >= PPV, which only the last row can have, is past the view.
+
+The frame is cut into BH = ceil(H / 2) block rows of BW = ceil(W / 2)
+blocks. Block (R, C) covers the positions (2R + i, 2C + j) with i and j in
+{0, 1}. A position with 2C + j >= W (past the row end, for odd W) or
+2R + i >= H (below the last row, for odd H) is outside and is no member of
+the block, so every frame position falls into exactly one block. The block
+index is k = R * BW + C, and the view yields exactly BW * BH pixel beats,
+block 0 first, whatever its input length. The trailer's received count
+stays the count of physical beats (see View record).
+
+A member of a block is one of its frame positions. A member is good when it
+is a pixel of the view, is not a pad and is not bad (bit p of the BAD table
+of the view's epoch). A member past the view counts as padded, like a pad.
+With n the number of good members (0 to 4), and for each bin b, the block
+sums over its good members q:
+
+* M_b = the sum of m_q,b, the corrected counts of the count-rate
+  correction. M_b < 2^22.
+* DE_b = the sum of De_q,b and DC_b = the sum of Dc_q,b, the differences of
+  each member's own 3x3 window (Charge-sharing compensation) when charge
+  sharing is in effect for the view, and 0 otherwise. Each lies in
+  (-2^24, 2^24), so it fits 25 bits signed.
+
+A block with n = 0 has all three sums 0.
+
+The log input of bin b of a block with n >= 1 is
+t_b = usat24(M_b + rnd(KE_b * DE_b + KC_b * DC_b, 15)) with charge sharing
+in effect and t_b = M_b otherwise, with the products exact and the sum
+rounded once as for a pixel. Its logarithm is corrected for the missing
+members, so that such a block keeps the scale of a full one:
+L'(t_b) = L(t_b) + S[n], where S[n] = round(ln(4 / n) * 2^20), rounding half
+up on the exact value.
+
+===  ============  ==============
+n    S[n]          value
+===  ============  ==============
+1    1,453,635     ln 4 (= E[2])
+2    726,817       ln 2 (= E[1])
+3    301,657       ln(4 / 3)
+4    0             0
+===  ============  ==============
+
+L'(t_b) replaces L(t_b) in Normalization and clamps, and the AIR reference is
+that of block k.
+
+Bin b of a block with n >= 1 is starved when the count-rate correction
+starved bin b of every good member, or when t_b = 0. The block is SATURATED
+when some good member is SATURATED. Its flags are then set as follows:
+
+* n = 4: no flag from the binning.
+* n = 1 to 3: REPLACED, because some members are missing.
+* n = 0, and every member padded (pads and positions past the view): the
+  block is PADDED, with flags exactly 0x20 and every material 0, as for a
+  pad.
+* n = 0 otherwise: the block is bad. Every x_b is 0xFFFF and neither STARVED
+  nor SATURATED is set. The replacer then treats it as a bad pixel.
+
+Bad-pixel replacement, the range check, the group lookup and the output run
+on the blocks as on pixels, in the output geometry: block k is at a row end
+when C = BW - 1, its neighbours in the block row are blocks k - 1 and
+k + 1, the AIR reference and the MAP entry are those of index k, and a
+PADDED block is never a candidate. A block that binning flagged REPLACED is
+good and may be a candidate. The BAD table is read by the physical index p
+of each member. Statistics and PIXEL_COUNT count the block beats.
+
+In-flight accounting follows the blocks. When a block is formed, its
+epoch's in-flight count changes by 1 minus the number of its members that
+are pixels of the view, so a block formed only from positions past the
+view adds one, and every count returns to zero once the view's last beat
+has left.
+
+Worked example, BINS 2, W = 3, PPV = 7 (frame of three rows, the last one
+holding pixel 6 and two positions past the view), no charge sharing and no
+bad pixel. The frame has BW = 2, BH = 2 and four blocks:
+
+=====  ===================  ================  ===  ==================
+block  members (p)          good members      n    flags
+=====  ===================  ================  ===  ==================
+0      0, 1, 3, 4           0, 1, 3, 4        4    none
+1      2, 5 (and two        2, 5              2    REPLACED
+       outside)
+2      6, 7 (7 past the     6                 1    REPLACED
+       view)
+3      8 (past the view)    none              0    PADDED, 0x20
+=====  ===================  ================  ===  ==================
+
+Block 1 has S[2] = 726,817 added to the log of its sums and block 2 has
+S[1] = 1,453,635. Block 3 is a pad beat. The view yields four beats and a
+trailer whose received count is 7.
+
 Logarithm
 ~~~~~~~~~
 
@@ -651,7 +787,8 @@ Bad-pixel replacement
 ~~~~~~~~~~~~~~~~~~~~~
 
 A pixel p is bad when bit p of the BAD table of its epoch is set, p being its
-index in the view. Its candidates are:
+index in the view. With binning in effect the rules apply to blocks (see 2x2
+binning). Its candidates are:
 
 * left, the last earlier pixel of the same row and view that is good and not
   PADDED, at any distance,
@@ -673,7 +810,8 @@ Range check and group
 A pixel with any x_b > X_MAX gets RANGE, where x_b are the values after
 bad-pixel replacement. A starved bin (0xFFFF) therefore sets RANGE whenever
 X_MAX is below 0xFFFF. The pixel's calibration group is
-MAP[p] of its epoch and its degree d is the epoch's degree.
+MAP[p] of its epoch, p being its index in the output geometry (the block
+index with binning), and its degree d is the epoch's degree.
 
 Polynomial
 ~~~~~~~~~~
@@ -910,7 +1048,7 @@ effect at its commit.
      - MODES
      - RW
      - 0
-     - CHARGE_SHARING [0], PILEUP [1]
+     - CHARGE_SHARING [0], PILEUP [1], BINNING [2]
    * - 0x060 + 4m
      - OUT_SHIFT[m]
      - RW
@@ -1082,7 +1220,7 @@ ORPHAN         an orphan beat was dropped (one event per beat)
 SEQ_GAP        a header with a view-number gap was accepted
 FLUX_FAULT     a view's flux was 0 or its two-beat header was ended
 ROW_WIDE       a header was accepted whose epoch has charge sharing
-               on and whose ROW_PIXELS is above ROW_MAX
+               or binning on and whose ROW_PIXELS is above ROW_MAX
 =============  ==================================================
 
 Calibration
@@ -1160,7 +1298,11 @@ segment are ignored. Padding slots are stored but never read, so their contents 
 matter beyond the CRC. Padding every group to ROUNDS(d) * LANES slots makes
 each group start at bank 0 and puts the two coefficients of a beat into two
 different banks. Per-pixel
-tables always cover PIXELS_MAX pixels whatever PIXELS_PER_VIEW is.
+tables always cover PIXELS_MAX pixels whatever PIXELS_PER_VIEW is. For an
+epoch with binning on, entry p of AIR and MAP belongs to block p of the
+output geometry (see 2x2 binning), and BAD keeps the physical pixel index.
+The images have the same length and layout, and the entries above the last
+block are not read.
 
 AXI reads
 ~~~~~~~~~
@@ -1233,7 +1375,9 @@ INDEX = DESC_COUNT.
    * - 12
      - MODE_TABLE
      - end of list: the captured MODES enable pile-up correction and the
-       PILEUP copy that the new epoch would select is not loaded
+       PILEUP copy that the new epoch would select is not loaded, or the
+       captured BINNING differs from the active epoch's and the list did
+       not load both AIR and MAP
    * - 11
      - LOST
      - the write pass of a quiesced list failed a check that its verify pass
@@ -1267,7 +1411,9 @@ A view samples the active epoch when its header is accepted, and every pixel
 of the view, pads included, carries that epoch and reads every table with its
 epoch's selects and parameters. Pads read tables like real pixels and their
 results are discarded. A pixel is in flight from its handoff by the ingress to
-the handshake of its output beat. Each epoch has an in-flight counter.
+the handshake of its output beat. With binning, a pixel stops being in flight
+when its block is formed, and the block is in flight from then until its
+output beat (see 2x2 binning). Each epoch has an in-flight counter.
 
 A list runs as follows:
 
@@ -1333,6 +1479,16 @@ every end-of-list error, INDEX is DESC_COUNT, LOAD_ERROR is raised, nothing
 is committed and the active epoch keeps running with its own tables and
 modes. A list with pile-up off never needs PILEUP, and a list that loads
 PILEUP with the mode off is allowed.
+
+In the same check, the commit is also refused with MODE_TABLE when the
+captured MODES.BINNING differs from the BINNING of the active epoch (0
+before the first commit) and the list did not load both AIR and MAP,
+because the layout of these two tables depends on the mode. A list that
+loads only one of them, or neither, is refused. In the verify pass of a
+quiesced list, an AIR or MAP descriptor whose CRC matched counts as loaded.
+A list that keeps the binning enable may load AIR and MAP or not. The first
+list after reset loads every table, so it may set BINNING either way. When a
+list is refused for both reasons, the code is MODE_TABLE once.
 
 Quiesced list
 ~~~~~~~~~~~~~
@@ -1424,6 +1580,15 @@ Concurrent requests
        would select is not loaded.
      - MODE_TABLE at the end of the list. Nothing is committed and views keep
        running in the active epoch.
+   * - A commit that turns MODES.BINNING on or off between back-to-back
+       views under output backpressure.
+     - Each view runs in the mode of its own epoch, with one beat a block or
+       a pixel. The blocks of the binned view, the flush of its last block
+       row included, leave before the first beat of the next view, and the
+       trailers follow their views.
+   * - A list that changes MODES.BINNING without loading both AIR and MAP.
+     - MODE_TABLE at the end of the list. Nothing is committed and views keep
+       running in the active epoch with its own tables and modes.
    * - A commit in the cycle the last pixel of a view with charge sharing on
        is accepted.
      - As for any view, the commit applies from the next view, and the held

@@ -16,6 +16,7 @@ localparam int unsigned LANE_W = pmd_pkg::clog2_min1(LANES);
 localparam int unsigned BANK_ADDR_W = pmd_pkg::bank_addr_width(CFG);
 localparam int unsigned TABLE_ADDR_W = pmd_pkg::table_addr_width(CFG);
 localparam int unsigned TABLE_DATA_W = pmd_pkg::table_data_width(CFG);
+localparam int unsigned ROW_PIXELS_W = pmd_pkg::column_width(CFG) + 1;
 
 // PAYLOADS
 typedef struct packed {
@@ -30,15 +31,19 @@ typedef struct packed {
   logic [pmd_pkg::FLAG_W-1:0] flags;
 } tag_t;
 
+// row_pixels is ROW_PIXELS of the view in its low bits, and is used only by views that are not
+// wide.
 typedef struct packed {
   tag_t                                  tag;
   logic [pmd_pkg::FLUX_W-1:0]            flux;
+  logic [ROW_PIXELS_W-1:0]               row_pixels;
   logic [BINS-1:0][pmd_pkg::COUNT_W-1:0] count;
 } raw_pixel_t;
 
 typedef struct packed {
   tag_t                                 tag;
   logic [pmd_pkg::FLUX_W-1:0]           flux;
+  logic [ROW_PIXELS_W-1:0]              row_pixels;
   logic [BINS-1:0]                      starved;
   logic [BINS-1:0][pmd_pkg::CORR_W-1:0] count;
 } corr_pixel_t;
@@ -47,6 +52,8 @@ typedef struct packed {
 typedef struct packed {
   tag_t                                        tag;
   logic [pmd_pkg::FLUX_W-1:0]                  flux;
+  logic [ROW_PIXELS_W-1:0]                     row_pixels;
+  logic                                        binned;  // a block of a view with binning
   logic                                        correct;  // apply the charge-sharing products
   logic [pmd_pkg::MEMBER_W-1:0]                members;
   logic [BINS-1:0]                             starved;

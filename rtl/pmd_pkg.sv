@@ -71,9 +71,11 @@ package pmd_pkg;
   localparam int unsigned WINDOW_COUNT_W = 22;  // count, or the sum of a block's counts
   localparam int unsigned DIFF_W = 25;  // signed neighbour difference, or a block's sum of them
   localparam int unsigned MEMBER_W = 3;  // good members of a block, 0 to 4
+  localparam int unsigned BLOCK_COUNT_W = 24;  // log input of a block, usat24
+  localparam int unsigned FLIGHT_DELTA_W = 3;  // in-flight change of a block, +1 to -3
   localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
   localparam int unsigned GAIN_FRACTION_W = 15;
-  localparam int unsigned MODE_W = 2;
+  localparam int unsigned MODE_W = 3;
   localparam int unsigned PILEUP_FRACTION_W = 23;  // spill fraction k, signed Q1.23
 
   // DERIVED SIZES
@@ -232,6 +234,7 @@ package pmd_pkg;
   // RUN-TIME MODES
   localparam int unsigned MODE_CHARGE_SHARING = 0;
   localparam int unsigned MODE_PILEUP = 1;
+  localparam int unsigned MODE_BINNING = 2;
 
   // committed parameters of one calibration epoch
   typedef struct packed {
