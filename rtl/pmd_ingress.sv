@@ -25,7 +25,7 @@ module pmd_ingress
     input  logic [     TIMEOUT_W-1:0] close_timeout_i,
     input  logic                      header_epoch_i,
     input  logic                      header_new_calibration_i,
-    input  logic                      header_charge_sharing_i,
+    input  logic                      header_row_modes_i,
     input  logic                      hold_header_i,
     output logic                      header_accept_o,
     output logic                      view_active_o,
@@ -52,6 +52,7 @@ module pmd_ingress
 );
 
   localparam int unsigned PIX_W = pixel_width(CFG);
+  localparam int unsigned ROW_PIXELS_W = column_width(CFG) + 1;
   localparam int unsigned RECEIVED_W = 16;
   localparam int unsigned HEADER_W = 64;
   localparam bit TWO_BEAT_HEADER = (CFG.BINS < 4);
@@ -67,34 +68,35 @@ module pmd_ingress
   assign beat_flux   = TWO_BEAT_HEADER ? header_word[FLUX_W-1:0] : header_word[VIEW_W+:FLUX_W];
 
   // VIEW STATE
-  logic                        view_open_q;  // header accepted, record not yet pushed
-  logic                        flux_wait_q;  // two-beat header waiting for its flux beat
-  logic                        closing_q;  // pads to the count, then the record
-  logic                        view_active_q;
-  logic                        seen_header_q;
-  logic       [    VIEW_W-1:0] view_q;
-  logic       [    FLUX_W-1:0] flux_q;
-  logic                        epoch_q;
-  logic                        wide_q;  // ROW_PIXELS above ROW_MAX
-  logic                        row_wide_q;  // wide with charge sharing on
-  logic       [       PIX_W:0] remaining_q;  // pixels still owed to the view
-  logic       [     PIX_W-1:0] index_q;
-  logic       [     PIX_W-1:0] column_q;  // pixels left in the row after this one
-  logic       [     PIX_W-1:0] row_last_q;
-  logic       [RECEIVED_W-1:0] received_q;
-  logic                        truncated_q;
-  logic                        overlong_q;
-  logic                        gap_q;
-  logic                        flux_fault_q;
-  logic                        new_calibration_q;
-  logic       [ TIMEOUT_W-1:0] idle_count_q;
+  logic                          view_open_q;  // header accepted, record not yet pushed
+  logic                          flux_wait_q;  // two-beat header waiting for its flux beat
+  logic                          closing_q;  // pads to the count, then the record
+  logic                          view_active_q;
+  logic                          seen_header_q;
+  logic       [      VIEW_W-1:0] view_q;
+  logic       [      FLUX_W-1:0] flux_q;
+  logic                          epoch_q;
+  logic                          wide_q;  // ROW_PIXELS above ROW_MAX
+  logic                          row_wide_q;  // wide with a neighbour mode on
+  logic       [         PIX_W:0] remaining_q;  // pixels still owed to the view
+  logic       [       PIX_W-1:0] index_q;
+  logic       [       PIX_W-1:0] column_q;  // pixels left in the row after this one
+  logic       [       PIX_W-1:0] row_last_q;
+  logic       [ROW_PIXELS_W-1:0] row_pixels_q;
+  logic       [  RECEIVED_W-1:0] received_q;
+  logic                          truncated_q;
+  logic                          overlong_q;
+  logic                          gap_q;
+  logic                          flux_fault_q;
+  logic                          new_calibration_q;
+  logic       [   TIMEOUT_W-1:0] idle_count_q;
 
   // OUTPUT REGISTER
-  logic                        pix_valid_q;
-  raw_pixel_t                  pix_data_q;
-  raw_pixel_t                  pix_data_d;
-  logic                        out_free;
-  logic                        last_pending;
+  logic                          pix_valid_q;
+  raw_pixel_t                    pix_data_q;
+  raw_pixel_t                    pix_data_d;
+  logic                          out_free;
+  logic                          last_pending;
 
   assign out_free = !pix_valid_q || pix_ready_i;
   // a header waits while the previous view's last pixel sits stalled in the output register
@@ -176,7 +178,7 @@ module pmd_ingress
   assign view_active_o   = view_active_q || header_accept;
 
   // NEXT PIXEL
-  // tag.seq is left 0, because the neighbour unit numbers the pixels at its output.
+  // tag.seq is left 0, because the binning unit numbers the beats at its output.
   always_comb begin
     pix_data_d                = '0;
     pix_data_d.tag.index      = index_q;
@@ -187,6 +189,7 @@ module pmd_ingress
     pix_data_d.tag.wide       = wide_q;
     pix_data_d.tag.flags      = '0;
     pix_data_d.flux           = flux_q;
+    pix_data_d.row_pixels     = row_pixels_q;
     if (pad_emit) begin
       pix_data_d.tag.flags[FLAG_PADDED] = 1'b1;
       pix_data_d.count                  = '0;
@@ -229,6 +232,7 @@ module pmd_ingress
       index_q           <= '0;
       column_q          <= '0;
       row_last_q        <= '0;
+      row_pixels_q      <= '0;
       received_q        <= '0;
       truncated_q       <= 1'b0;
       overlong_q        <= 1'b0;
@@ -280,11 +284,12 @@ module pmd_ingress
         view_q            <= beat_view;
         epoch_q           <= header_epoch_i;
         wide_q            <= wide;
-        row_wide_q        <= wide && header_charge_sharing_i;
+        row_wide_q        <= wide && header_row_modes_i;
         remaining_q       <= pixels_per_view_i;
         index_q           <= '0;
         row_last_q        <= PIX_W'(row_pixels_i - 1'b1);
         column_q          <= PIX_W'(row_pixels_i - 1'b1);
+        row_pixels_q      <= ROW_PIXELS_W'(row_pixels_i);
         received_q        <= '0;
         truncated_q       <= 1'b0;
         overlong_q        <= 1'b0;
@@ -362,7 +367,7 @@ module pmd_ingress
   assign ev_overlong_o   = close_fire && overlong_q;
   assign ev_flux_fault_o = (header_accept && !TWO_BEAT_HEADER && flux_zero) ||
       (flux_take && flux_zero) || flux_abort;
-  assign ev_row_wide_o   = header_accept && wide && header_charge_sharing_i;
+  assign ev_row_wide_o   = header_accept && wide && header_row_modes_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -432,6 +437,7 @@ module pmd_ingress
   logic [       PIX_W:0] view_pixels;
   logic [       PIX_W:0] view_emitted;
   logic [RECEIVED_W-1:0] view_beats;  // kept and cut beats
+  logic [       PIX_W:0] view_row_pixels;
   logic                  pixel_stalled;
   logic                  link_pixel;
   logic                  beat_kept;
@@ -444,11 +450,12 @@ module pmd_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_owed   <= 1'b0;
-      view_pixels   <= '0;
-      view_emitted  <= '0;
-      view_beats    <= '0;
-      pixel_stalled <= 1'b0;
+      record_owed     <= 1'b0;
+      view_pixels     <= '0;
+      view_emitted    <= '0;
+      view_beats      <= '0;
+      view_row_pixels <= '0;
+      pixel_stalled   <= 1'b0;
     end else begin
       if (rec_push) begin
         record_owed <= 1'b0;
@@ -460,10 +467,11 @@ module pmd_ingress
         view_beats <= view_beats + 1'b1;
       end
       if (header_accept) begin
-        record_owed  <= 1'b1;
-        view_pixels  <= pixels_per_view_i;
-        view_emitted <= '0;
-        view_beats   <= '0;
+        record_owed     <= 1'b1;
+        view_pixels     <= pixels_per_view_i;
+        view_emitted    <= '0;
+        view_beats      <= '0;
+        view_row_pixels <= row_pixels_i;
       end
       pixel_stalled <= pix_valid_o && !pix_ready_i;
     end
@@ -514,6 +522,12 @@ module pmd_ingress
       (pix_data_d.tag.view_first == (view_emitted == '0)) &&
       (pix_data_d.tag.view_last == (view_emitted + 1'b1 == view_pixels)))
   else $error("pixel %0d of its view tagged out of order", $sampled(view_emitted));
+
+  pixel_row_pixels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> pix_data_d.row_pixels == ROW_PIXELS_W'(view_row_pixels))
+  else
+    $error("pixel carries ROW_PIXELS %0d, its header %0d", pix_data_d.row_pixels, view_row_pixels);
 
   record_counts_own_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> rec_d.received == view_beats)

@@ -16,7 +16,7 @@
     input logic [       pmd_pkg::TIMEOUT_W-1:0] close_timeout_i, \
     input logic                                 header_epoch_i, \
     input logic                                 header_new_calibration_i, \
-    input logic                                 header_charge_sharing_i, \
+    input logic                                 header_row_modes_i, \
     input logic                                 hold_header_i, \
     input logic                                 pix_ready_i, \
     input logic                                 rec_ready_i
@@ -52,7 +52,7 @@
       .close_timeout_i         (close_timeout_i), \
       .header_epoch_i          (header_epoch_i), \
       .header_new_calibration_i(header_new_calibration_i), \
-      .header_charge_sharing_i (header_charge_sharing_i), \
+      .header_row_modes_i      (header_row_modes_i), \
       .hold_header_i           (hold_header_i), \
       .header_accept_o         (outputs.header_accept), \
       .view_active_o           (outputs.view_active), \

@@ -74,44 +74,46 @@ module pmd_ingress_formal
   assign pixel_taken = s_axis_tvalid_i && dut.s_axis_tready && !s_axis_tuser_i;
 
   // VIEW TRACKER
-  logic                          open_q;  // header taken, record not yet pushed
-  logic                          flux_wait_q;
-  logic                          closing_q;  // pads to the count, then the record
-  logic         [       PIX_W:0] view_pixels_q;
-  logic         [       PIX_W:0] kept_q;  // pixel beats taken into the view
-  logic         [       PIX_W:0] offered_q;  // pixels and pads offered at the output
-  logic         [     PIX_W-1:0] column_q;
-  logic         [     PIX_W-1:0] row_last_q;
-  logic         [RECEIVED_W-1:0] received_q;
-  logic                          cut_seen_q;
-  logic                          pad_seen_q;
-  logic         [    VIEW_W-1:0] view_q;
-  logic         [    FLUX_W-1:0] flux_q;
-  logic                          epoch_q;
-  logic         [ TIMEOUT_W-1:0] idle_q;
-  logic                          kept_last_q;  // a pixel beat was taken into the view last cycle
-  logic         [    DATA_W-1:0] kept_data_q;
-  logic                          pad_allowed_q;  // the view was closing last cycle
+  logic                            open_q;  // header taken, record not yet pushed
+  logic                            flux_wait_q;
+  logic                            closing_q;  // pads to the count, then the record
+  logic         [         PIX_W:0] view_pixels_q;
+  logic         [         PIX_W:0] kept_q;  // pixel beats taken into the view
+  logic         [         PIX_W:0] offered_q;  // pixels and pads offered at the output
+  logic         [       PIX_W-1:0] column_q;
+  logic         [       PIX_W-1:0] row_last_q;
+  logic         [ROW_PIXELS_W-1:0] row_pixels_q;
+  logic                            row_wide_q;  // wide with a neighbour mode on
+  logic         [  RECEIVED_W-1:0] received_q;
+  logic                            cut_seen_q;
+  logic                            pad_seen_q;
+  logic         [      VIEW_W-1:0] view_q;
+  logic         [      FLUX_W-1:0] flux_q;
+  logic                            epoch_q;
+  logic         [   TIMEOUT_W-1:0] idle_q;
+  logic                            kept_last_q;  // a pixel beat was taken into the view last cycle
+  logic         [      DATA_W-1:0] kept_data_q;
+  logic                            pad_allowed_q;  // the view was closing last cycle
 
   // OUTPUT PORT HISTORY
-  logic                          pix_stalled_q;
-  raw_pixel_t                    pix_data_q;
-  logic                          rec_stalled_q;
-  view_record_t                  rec_data_q;
+  logic                            pix_stalled_q;
+  raw_pixel_t                      pix_data_q;
+  logic                            rec_stalled_q;
+  view_record_t                    rec_data_q;
 
   // BEAT CLASSES
-  logic         [ TIMEOUT_W-1:0] idle_run;
-  logic                          idle_expired;
-  logic                          in_view;
-  logic                          flux_taken;
-  logic                          kept;
-  logic                          cut;
-  logic                          flux_abort;
-  logic                          close_request;
-  logic                          offer;
-  logic                          offer_pad;
-  logic         [       PIX_W:0] offered_total;
-  logic                          pad_total;
+  logic         [   TIMEOUT_W-1:0] idle_run;
+  logic                            idle_expired;
+  logic                            in_view;
+  logic                            flux_taken;
+  logic                            kept;
+  logic                            cut;
+  logic                            flux_abort;
+  logic                            close_request;
+  logic                            offer;
+  logic                            offer_pad;
+  logic         [         PIX_W:0] offered_total;
+  logic                            pad_total;
 
   // consecutive cycles with TVALID low, this one included
   assign idle_run = (idle_q == '1) ? idle_q : idle_q + 1'b1;
@@ -141,6 +143,8 @@ module pmd_ingress_formal
       offered_q     <= '0;
       column_q      <= '0;
       row_last_q    <= '0;
+      row_pixels_q  <= '0;
+      row_wide_q    <= 1'b0;
       received_q    <= '0;
       cut_seen_q    <= 1'b0;
       pad_seen_q    <= 1'b0;
@@ -210,6 +214,8 @@ module pmd_ingress_formal
         offered_q     <= '0;
         column_q      <= '0;
         row_last_q    <= PIX_W'(row_pixels_i - 1'b1);
+        row_pixels_q  <= ROW_PIXELS_W'(row_pixels_i);
+        row_wide_q    <= 32'(row_pixels_i) > CFG.ROW_MAX && header_row_modes_i;
         received_q    <= '0;
         cut_seen_q    <= 1'b0;
         pad_seen_q    <= 1'b0;
@@ -261,6 +267,7 @@ module pmd_ingress_formal
         assert (record_pushed.received == received_q);
         assert (record_pushed.summary[SUM_TRUNCATED] == pad_total);
         assert (record_pushed.summary[SUM_OVERLONG] == cut_seen_q);
+        assert (record_pushed.summary[SUM_ROW_WIDE] == row_wide_q);
       end
 
       // only pixels taken into the view leave, in order, and pads only while closing
@@ -278,6 +285,7 @@ module pmd_ingress_formal
         assert (dut.pix_data.tag.epoch == epoch_q);
         assert (dut.pix_data.tag.seq == '0);
         assert (dut.pix_data.flux == flux_q);
+        assert (dut.pix_data.row_pixels == row_pixels_q);
         if (offer_pad) begin
           assert (pad_allowed_q);
           assert (dut.pix_data.tag.flags == FLAG_W'(1 << FLAG_PADDED));
@@ -331,6 +339,8 @@ module pmd_ingress_formal
       assert (u_ingress.received_q == received_q);
       assert (u_ingress.overlong_q == cut_seen_q);
       assert (u_ingress.row_last_q == row_last_q);
+      assert (u_ingress.row_pixels_q == row_pixels_q);
+      assert (u_ingress.row_wide_q == row_wide_q);
       assert (view_pixels_q <= PIXELS_MAX);
       assert (offered_total <= view_pixels_q);
       assert (u_ingress.remaining_q == view_pixels_q - offered_total);

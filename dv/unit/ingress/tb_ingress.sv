@@ -70,7 +70,7 @@ module tb_ingress
       .close_timeout_i         (close_timeout_i),
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
-      .header_charge_sharing_i (1'b0),
+      .header_row_modes_i      (1'b0),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (header_accept_o),
       .view_active_o           (view_active_o),
