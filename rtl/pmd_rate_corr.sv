@@ -649,6 +649,7 @@ module pmd_rate_corr
       if (product_bin_q == '0) begin
         assembly_q.tag <= context_q[product_context_q].tag;
         assembly_q.flux <= context_q[product_context_q].flux;
+        assembly_q.row_pixels <= context_q[product_context_q].row_pixels;
         assembly_q.tag.flags[FLAG_SATURATED] <=
             context_q[product_context_q].tag.flags[FLAG_SATURATED] ||
             (saturated_q[product_context_q] &&
