@@ -34,6 +34,7 @@ module pmd_neighbour
   localparam int unsigned PIX_W = pixel_width(CFG);
   localparam int unsigned COLUMN_W = column_width(CFG);
   localparam int unsigned POSITION_W = COLUMN_W + 1;  // column, one past the row end included
+  localparam int unsigned ROW_PIXELS_W = COLUMN_W + 1;
   localparam int unsigned HELD_W = COLUMN_W + 3;  // held pixels, under three rows and a few
   localparam int unsigned NEIGHBOURS_W = CORR_W + 2;  // sum of four counts
   localparam int unsigned BIT_W = 6;  // pixel within a bad-map word
@@ -403,12 +404,14 @@ module pmd_neighbour
     end
   end
 
-  // VIEW FLUX
-  logic [1:0][FLUX_W-1:0] flux_q;
+  // VIEW FLUX AND ROW LENGTH
+  logic [1:0][      FLUX_W-1:0] flux_q;
+  logic [1:0][ROW_PIXELS_W-1:0] view_row_pixels_q;
 
   always_ff @(posedge clk_i) begin
     if (input_issue && look_q.tag.view_first) begin
-      flux_q[in_slot_q] <= look_q.flux;
+      flux_q[in_slot_q]            <= look_q.flux;
+      view_row_pixels_q[in_slot_q] <= look_q.row_pixels;
     end
   end
 
@@ -541,6 +544,7 @@ module pmd_neighbour
     result_d.tag.bad        = centre_payload_q.bad;
     result_d.tag.flags      = centre_payload_q.flags;
     result_d.flux           = flux_q[centre_payload_q.slot];
+    result_d.row_pixels     = view_row_pixels_q[centre_payload_q.slot];
     result_d.correct        = 1'b1;
     result_d.members        = MEMBER_W'(1);
     result_d.starved        = centre_payload_q.starved;
@@ -606,8 +610,8 @@ module pmd_neighbour
   end
 
   // BYPASS
-  // A pixel without charge sharing goes straight to the output register, but only when no
-  // pixel is held, so that it never overtakes the flush of the view before it.
+  // A pixel without charge sharing, binned or not, goes straight to the output register, but
+  // only when no pixel is held, so that it never overtakes the flush of the view before it.
   logic          bypass_move;
   window_pixel_t bypass_d;
 
@@ -615,34 +619,30 @@ module pmd_neighbour
   assign look_leave  = bypass_move || input_issue;
 
   always_comb begin
-    bypass_d         = '0;
-    bypass_d.tag     = look_tag;
-    bypass_d.flux    = look_q.flux;
-    bypass_d.members = MEMBER_W'(1);
-    bypass_d.starved = look_q.starved;
+    bypass_d            = '0;
+    bypass_d.tag        = look_tag;
+    bypass_d.flux       = look_q.flux;
+    bypass_d.row_pixels = look_q.row_pixels;
+    bypass_d.members    = MEMBER_W'(1);
+    bypass_d.starved    = look_q.starved;
     for (int unsigned b = 0; b < BINS; b++) begin
       bypass_d.count[b] = WINDOW_COUNT_W'(look_q.count[b]);
     end
   end
 
   // OUTPUT REGISTER
-  window_pixel_t                            out_q;
-  logic          [$bits(out_q.tag.seq)-1:0] seq_q;
+  window_pixel_t out_q;
 
   assign out_free = !out_valid_q || out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      seq_q       <= '0;
     end else begin
       if (out_take_held || bypass_move) begin
         out_valid_q <= 1'b1;
       end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
-      end
-      if (out_valid_q && out_ready_i) begin
-        seq_q <= seq_q + 1'b1;
       end
     end
   end
@@ -657,11 +657,7 @@ module pmd_neighbour
     end
   end
 
-  always_comb begin
-    out_data_o         = out_q;
-    out_data_o.tag.seq = seq_q;
-  end
-
+  assign out_data_o  = out_q;
   assign out_valid_o = out_valid_q;
 
   // ASSERTIONS

@@ -98,6 +98,7 @@ module pmd_neighbour_flow_formal
     in_pixel.tag.wide       = wide;
     in_pixel.tag.flags      = in_flags_i;
     in_pixel.flux           = view_first ? in_flux_i : flux_q;
+    in_pixel.row_pixels     = row_pixels;
     in_pixel.starved        = in_starved_i;
     in_pixel.count          = in_count_i;
   end
@@ -599,7 +600,8 @@ module pmd_neighbour_flow_formal
     return pixel.tag.index == watched.tag.index && pixel.tag.row_end == watched.tag.row_end &&
         pixel.tag.view_first == watched.tag.view_first &&
         pixel.tag.view_last == watched.tag.view_last && pixel.tag.epoch == watched.tag.epoch &&
-        pixel.tag.flags == watched.tag.flags && pixel.starved == watched.starved;
+        pixel.tag.flags == watched.tag.flags && pixel.starved == watched.starved &&
+        pixel.row_pixels == watched.row_pixels;
   endfunction
 
   always_comb begin
@@ -680,6 +682,22 @@ module pmd_neighbour_flow_formal
     end
   end
 
+  // WATCHED SLOT
+  // View register slot named by the payload entry of the watched pixel.
+  logic watched_slot;
+
+  always_comb begin
+    case (place_q)
+      PLACE_STEP: watched_slot = u_neighbour.step_payload_q.slot;
+      PLACE_BUFFER:
+      watched_slot = entry_t'(u_neighbour.u_payload_ram.g_array.mem[watched_address_q]).slot;
+      PLACE_READ: watched_slot = u_neighbour.payload_rdata.slot;
+      PLACE_RIGHT: watched_slot = u_neighbour.right_payload_q.slot;
+      PLACE_CENTRE: watched_slot = u_neighbour.centre_payload_q.slot;
+      default: watched_slot = 1'b0;
+    endcase
+  end
+
   // INDUCTION INVARIANTS
   // These tie the registers of the unit to the harness, so that the induction step starts only
   // from states that the reset can reach. Each is proved with the properties.
@@ -716,6 +734,7 @@ module pmd_neighbour_flow_formal
 
       // lookahead register
       if (look_valid) begin
+        assert (!CHECK_ORDER || u_neighbour.look_q.row_pixels == row_pixels_q);
         assert (in_flight != '0);
         assert (u_neighbour.look_q.tag == last_tag_q);
         assert (last_tag_q.epoch == epoch_q && last_tag_q.wide == wide_q);
@@ -836,8 +855,27 @@ module pmd_neighbour_flow_formal
         assert (flush_age_q == (issue_open ? 2'd1 : 2'd0));
       end
 
+      // row length of the view in its slot
+      if (CHECK_ORDER && issue_open) begin
+        assert (u_neighbour.view_row_pixels_q[u_neighbour.in_slot_q] == row_pixels_q);
+      end
+
       // watched pixel
       if (watching_q) begin
+        assert (!CHECK_ORDER || watched_q.row_pixels == watched_row_pixels_q);
+        if (CHECK_ORDER && place_q == PLACE_LOOK) begin
+          assert (watched_q.row_pixels == row_pixels_q);
+        end
+        if (CHECK_ORDER && place_q != PLACE_LOOK && place_q != PLACE_RESULT &&
+            place_q != PLACE_OUT) begin
+          assert (u_neighbour.view_row_pixels_q[watched_slot] == watched_q.row_pixels);
+          if (place_q != PLACE_CENTRE && !watched_ended_q) begin
+            assert (watched_slot == u_neighbour.in_slot_q);
+          end else if (place_q != PLACE_CENTRE &&
+                       !(place_q == PLACE_RIGHT && write_cycle && u_neighbour.step_q.window)) begin
+            assert (watched_slot != u_neighbour.in_slot_q);
+          end
+        end
         assert (watched_rows_q != 2'd3);
         case (place_q)
           PLACE_LOOK: begin
@@ -1093,6 +1131,7 @@ module pmd_neighbour_flow_formal
           assert (out_pixel.tag.epoch == watched_q.tag.epoch);
           assert (out_pixel.tag.flags == watched_q.tag.flags);
           assert (out_pixel.starved == watched_q.starved);
+          assert (out_pixel.row_pixels == watched_q.row_pixels);
         end
       end
       if (CHECK_PROGRESS) begin
