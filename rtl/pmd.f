@@ -9,6 +9,7 @@ rtl/pmd_progress_check.sv
 rtl/pmd_ingress.sv
 rtl/pmd_rate_corr.sv
 rtl/pmd_neighbour.sv
+rtl/pmd_binning.sv
 rtl/pmd_log_unit.sv
 rtl/pmd_log_norm.sv
 rtl/pmd_badpix.sv

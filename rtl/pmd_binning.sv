@@ -1,0 +1,743 @@
+// Block formation of 2x2 binning, with the sequence numbers of every output beat.
+module pmd_binning
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t CFG            = PMD_CFG_DEFAULT,
+    parameter type      window_pixel_t = logic
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni for their disable condition only.
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic          in_valid_i,
+    output logic          in_ready_o,
+    input  window_pixel_t in_data_i,
+
+    output logic          out_valid_o,
+    input  logic          out_ready_i,
+    output window_pixel_t out_data_o,
+
+    input pmd_params_t [1:0] params_i,
+
+    output logic                             merge_valid_o,
+    output logic                             merge_epoch_o,
+    output logic signed [FLIGHT_DELTA_W-1:0] merge_delta_o
+);
+
+  // SIZES
+  localparam int unsigned BINS = CFG.BINS;
+  localparam int unsigned PIX_W = pixel_width(CFG);
+  localparam int unsigned PAIRS = CFG.ROW_MAX >> 1;  // column pairs of the longest row
+  localparam int unsigned PAIR_W = clog2_min1(PAIRS);
+  localparam int unsigned PAIR_COUNT_W = CORR_W + 1;  // sum of two counts
+  localparam int unsigned PAIR_DIFF_W = DIFF_W - 1;  // sum of two differences
+  localparam int unsigned PAIR_MEMBER_W = 2;  // members of a pair, 0 to 2
+  localparam int unsigned PLACES = 3;  // beats in the sum stage, the skid and the output
+  localparam int unsigned SKID_DEPTH = PLACES - 1;
+  localparam int unsigned PLACE_W = 2;
+
+  typedef enum logic {
+    STATE_TAKE  = 1'b0,  // input pixels
+    STATE_FLUSH = 1'b1   // last block row, after the view's last pixel
+  } state_e;
+
+  // partial sums over the members of one row of a block
+  typedef struct packed {
+    logic [BINS-1:0][PAIR_COUNT_W-1:0] count;
+    logic [BINS-1:0][PAIR_DIFF_W-1:0]  edge_diff;
+    logic [BINS-1:0][PAIR_DIFF_W-1:0]  corner_diff;
+    logic [PAIR_MEMBER_W-1:0]          good;
+    logic [PAIR_MEMBER_W-1:0]          entered;      // members that are pixels of the view
+    logic [BINS-1:0]                   starved;      // bin starved in every good member
+    logic                              saturated;    // some good member saturated
+    logic                              padded;       // every member padded
+  } partial_t;
+
+  // block issued into the sum stage
+  typedef struct packed {
+    partial_t         lower;      // members of the odd row
+    logic             upper;      // even row from the row RAM, no member otherwise
+    logic [PIX_W-1:0] index;
+    logic             row_end;
+    logic             view_last;
+  } issue_t;
+
+  typedef struct packed {
+    window_pixel_t                    pixel;
+    logic                             merge;  // a block of a binned view
+    logic signed [FLIGHT_DELTA_W-1:0] delta;
+  } beat_t;
+
+  // a row with no member, which adds nothing to a block
+  function automatic partial_t partial_empty();
+    partial_t result;
+    result         = '0;
+    result.starved = '1;
+    result.padded  = 1'b1;
+    return result;
+  endfunction
+
+  function automatic partial_t partial_sum(partial_t first, partial_t second);
+    partial_t result;
+    result.good      = first.good + second.good;
+    result.entered   = first.entered + second.entered;
+    result.starved   = first.starved & second.starved;
+    result.saturated = first.saturated || second.saturated;
+    result.padded    = first.padded && second.padded;
+    for (int unsigned b = 0; b < BINS; b++) begin
+      result.count[b]       = first.count[b] + second.count[b];
+      result.edge_diff[b]   = first.edge_diff[b] + second.edge_diff[b];
+      result.corner_diff[b] = first.corner_diff[b] + second.corner_diff[b];
+    end
+    return result;
+  endfunction
+
+  // INPUT POSITION
+  // Column and row parity and the column pair follow from the tags of the pixels before. The
+  // last pixel of a view is at a row end wherever it sits, so a pair also ends there.
+  state_e              state_q;
+  logic                column_odd_q;
+  logic                row_odd_q;
+  logic   [PAIR_W-1:0] pair_q;
+  logic   [PAIR_W-1:0] pair_last_q;  // BW - 1 of the view
+  logic                handshake;
+  logic                in_binned;
+  logic                in_first;
+  logic                in_column_odd;
+  logic                in_row_odd;
+  logic   [PAIR_W-1:0] in_pair;
+  logic   [PAIR_W-1:0] in_pair_last;
+  logic                in_pair_end;
+  logic                in_closes;  // the pixel closes a block, if its view is binned
+  logic                in_block;
+  logic                in_read;
+  logic                in_write;
+  logic                in_flush;
+
+  assign handshake = in_valid_i && in_ready_o;
+  assign in_binned = params_i[in_data_i.tag.epoch].modes[MODE_BINNING] && !in_data_i.tag.wide;
+  assign in_first = in_data_i.tag.view_first;
+  assign in_column_odd = !in_first && column_odd_q;
+  assign in_row_odd = !in_first && row_odd_q;
+  assign in_pair = in_first ? '0 : pair_q;
+  assign in_pair_last = in_first ? PAIR_W'((in_data_i.row_pixels - 1'b1) >> 1) : pair_last_q;
+  assign in_pair_end = in_column_odd || in_data_i.tag.row_end;
+  assign in_closes = in_row_odd && in_pair_end;
+  assign in_block = in_binned && in_closes;
+  assign in_read = in_binned && in_row_odd && !in_column_odd;
+  assign in_write = in_binned && !in_row_odd && in_pair_end;
+  assign in_flush = in_binned && in_data_i.tag.view_last && !(in_row_odd && in_pair == in_pair_last);
+
+  // PAIR ACCUMULATOR
+  partial_t acc_q;
+  partial_t in_member;
+  partial_t in_partial;  // the pair up to and including the input pixel
+  logic     in_good;
+
+  assign in_good = !in_data_i.tag.bad && !in_data_i.tag.flags[FLAG_PADDED];
+  assign in_partial = in_column_odd ? partial_sum(acc_q, in_member) : in_member;
+
+  always_comb begin
+    in_member           = '0;
+    in_member.good      = PAIR_MEMBER_W'(in_good);
+    in_member.entered   = PAIR_MEMBER_W'(1);
+    in_member.saturated = in_good && in_data_i.tag.flags[FLAG_SATURATED];
+    in_member.padded    = in_data_i.tag.flags[FLAG_PADDED];
+    for (int unsigned b = 0; b < BINS; b++) begin
+      in_member.starved[b] = !in_good || in_data_i.starved[b];
+      if (in_good) begin
+        in_member.count[b]       = PAIR_COUNT_W'(in_data_i.count[b][CORR_W-1:0]);
+        in_member.edge_diff[b]   = in_data_i.edge_diff[b][PAIR_DIFF_W-1:0];
+        in_member.corner_diff[b] = in_data_i.corner_diff[b][PAIR_DIFF_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handshake && in_binned && !in_pair_end) begin
+      acc_q <= in_partial;
+    end
+  end
+
+  // ISSUE
+  // A block or an unbinned pixel issues only while a place is free among the sum stage, the skid
+  // and the output register, counted from registers alone. An unbinned pixel also waits for the
+  // sum stage to drain, because it lands in the same cycle as its handshake.
+  logic                 issue_valid_q;
+  logic   [PLACE_W-1:0] stored_q;  // beats in the skid and the output register
+  logic   [  PIX_W-1:0] block_q;  // index of the next block of the view
+  logic   [ PAIR_W-1:0] flush_pair_q;
+  logic   [ PAIR_W-1:0] flush_upper_last_q;  // last block column with an even row in the RAM
+  logic                 slot_free;
+  logic                 flush_issue;
+  logic                 flush_upper;
+  logic                 flush_end;
+  logic                 input_issue;
+  logic                 issue;
+  issue_t               issue_d;
+
+  assign slot_free = PLACE_W'(issue_valid_q) + stored_q < PLACE_W'(PLACES);
+  assign in_ready_o = state_q == STATE_TAKE &&
+      (in_binned ? (!in_closes || slot_free) : (!issue_valid_q && slot_free));
+  assign flush_issue = state_q == STATE_FLUSH && slot_free;
+  assign flush_upper = flush_pair_q <= flush_upper_last_q;
+  assign flush_end = flush_pair_q == pair_last_q;
+  assign input_issue = handshake && in_block;
+  assign issue = flush_issue || input_issue;
+
+  always_comb begin
+    issue_d       = '0;
+    issue_d.index = block_q;
+    if (state_q == STATE_FLUSH) begin
+      issue_d.lower     = partial_empty();
+      issue_d.upper     = flush_upper;
+      issue_d.row_end   = flush_end;
+      issue_d.view_last = flush_end;
+    end else begin
+      issue_d.lower     = in_partial;
+      issue_d.upper     = 1'b1;
+      issue_d.row_end   = in_pair == in_pair_last;
+      issue_d.view_last = in_pair == in_pair_last && in_data_i.tag.view_last;
+    end
+  end
+
+  // VIEW STATE
+  logic              epoch_q;
+  logic              correct_q;
+  logic [FLUX_W-1:0] flux_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q            <= STATE_TAKE;
+      column_odd_q       <= 1'b0;
+      row_odd_q          <= 1'b0;
+      pair_q             <= '0;
+      pair_last_q        <= '0;
+      epoch_q            <= 1'b0;
+      correct_q          <= 1'b0;
+      block_q            <= '0;
+      flush_pair_q       <= '0;
+      flush_upper_last_q <= '0;
+    end else begin
+      if (handshake && in_binned) begin
+        if (in_data_i.tag.row_end) begin
+          column_odd_q <= 1'b0;
+          pair_q       <= '0;
+          row_odd_q    <= !in_row_odd;
+        end else begin
+          column_odd_q <= !in_column_odd;
+          pair_q       <= in_column_odd ? in_pair + 1'b1 : in_pair;
+          row_odd_q    <= in_row_odd;
+        end
+        if (in_first) begin
+          pair_last_q <= in_pair_last;
+          epoch_q     <= in_data_i.tag.epoch;
+          correct_q   <= in_data_i.correct;
+        end
+        if (in_flush) begin
+          state_q            <= STATE_FLUSH;
+          flush_pair_q       <= in_row_odd ? in_pair + 1'b1 : '0;
+          flush_upper_last_q <= in_row_odd ? in_pair_last : in_pair;
+        end
+      end
+
+      if (issue) begin
+        block_q <= block_q + 1'b1;
+      end else if (handshake && in_binned && in_first) begin
+        block_q <= '0;
+      end
+
+      if (flush_issue) begin
+        if (flush_end) begin
+          state_q <= STATE_TAKE;
+        end else begin
+          flush_pair_q <= flush_pair_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handshake && in_binned && in_first) begin
+      flux_q <= in_data_i.flux;
+    end
+  end
+
+  // ROW RAM
+  // Entry C holds the pair (2R, 2C). Reads and writes both happen at the handshake or the flush
+  // step, so an odd row never reads an entry before its even row has written it.
+  logic                  ram_read;
+  logic                  ram_write;
+  logic     [PAIR_W-1:0] ram_addr;
+  partial_t              ram_rdata;
+
+  assign ram_read  = (handshake && in_read) || (flush_issue && flush_upper);
+  assign ram_write = handshake && in_write;
+  assign ram_addr  = (state_q == STATE_FLUSH) ? flush_pair_q : in_pair;
+
+  pmd_ram_1p #(
+      .DEPTH(PAIRS),
+      .WIDTH($bits(partial_t))
+  ) u_row_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_read || ram_write),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(in_partial),
+      .rdata_o(ram_rdata)
+  );
+
+  // ENTRY REGISTER
+  // Read data is on the RAM output only in the cycle after the read, and the pair that needs it
+  // may close later, so every read entry is kept until the next read.
+  logic     read_q;
+  partial_t entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= ram_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      entry_q <= ram_rdata;
+    end
+  end
+
+  // SUM STAGE
+  // The register loads in every cycle so that its wide enable is not the issue logic. A block
+  // reads the RAM output when its own read was in the issue cycle, which is the only read that
+  // can be there, and the entry register otherwise.
+  issue_t                  issue_q;
+  partial_t                upper;
+  logic     [    BINS-1:0] block_starved;
+  logic     [MEMBER_W-1:0] block_good;
+  logic     [MEMBER_W-1:0] block_entered;
+  logic                    block_padded;
+  beat_t                   block_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_q <= issue_d;
+  end
+
+  always_comb begin
+    if (!issue_q.upper) begin
+      upper = partial_empty();
+    end else if (read_q) begin
+      upper = ram_rdata;
+    end else begin
+      upper = entry_q;
+    end
+  end
+
+  assign block_good    = MEMBER_W'(upper.good) + MEMBER_W'(issue_q.lower.good);
+  assign block_entered = MEMBER_W'(upper.entered) + MEMBER_W'(issue_q.lower.entered);
+  assign block_padded  = upper.padded && issue_q.lower.padded;
+  assign block_starved = (block_good != '0) ? (upper.starved & issue_q.lower.starved) : '0;
+
+  always_comb begin
+    block_beat                      = '0;
+    block_beat.merge                = 1'b1;
+    block_beat.delta                = FLIGHT_DELTA_W'(1) - FLIGHT_DELTA_W'(block_entered);
+    block_beat.pixel.tag.index      = issue_q.index;
+    block_beat.pixel.tag.row_end    = issue_q.row_end;
+    block_beat.pixel.tag.view_first = issue_q.index == '0;
+    block_beat.pixel.tag.view_last  = issue_q.view_last;
+    block_beat.pixel.tag.epoch      = epoch_q;
+    block_beat.pixel.tag.bad        = block_good == '0 && !block_padded;
+    block_beat.pixel.flux           = flux_q;
+    block_beat.pixel.binned         = 1'b1;
+    block_beat.pixel.correct        = correct_q;
+    block_beat.pixel.members        = block_good;
+    block_beat.pixel.starved        = block_starved;
+    if (block_padded) begin
+      block_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
+    end else begin
+      block_beat.pixel.tag.flags[FLAG_SATURATED] = upper.saturated || issue_q.lower.saturated;
+      block_beat.pixel.tag.flags[FLAG_REPLACED]  = block_good != '0 && block_good != MEMBER_W'(4);
+      block_beat.pixel.tag.flags[FLAG_STARVED]   = block_starved != '0;
+    end
+    for (int unsigned b = 0; b < BINS; b++) begin
+      block_beat.pixel.count[b] = WINDOW_COUNT_W'(upper.count[b]) +
+          WINDOW_COUNT_W'(issue_q.lower.count[b]);
+      block_beat.pixel.edge_diff[b] = DIFF_W'($signed(upper.edge_diff[b])) +
+          DIFF_W'($signed(issue_q.lower.edge_diff[b]));
+      block_beat.pixel.corner_diff[b] = DIFF_W'($signed(upper.corner_diff[b])) +
+          DIFF_W'($signed(issue_q.lower.corner_diff[b]));
+    end
+  end
+
+  // LANDING
+  // A beat lands in the output register when that is free and the skid is empty, and in the
+  // skid otherwise. A block lands one cycle after its issue, an unbinned pixel in the cycle of
+  // its handshake.
+  logic  land;
+  beat_t land_beat;
+  beat_t bypass_beat;
+
+  always_comb begin
+    bypass_beat       = '0;
+    bypass_beat.pixel = in_data_i;
+  end
+
+  assign land      = issue_valid_q || (handshake && !in_binned);
+  assign land_beat = issue_valid_q ? block_beat : bypass_beat;
+
+  // SKID
+  logic  out_valid_q;
+  logic  out_free;
+  logic  out_take;
+  logic  skid_push;
+  logic  skid_ready;
+  logic  skid_valid;
+  beat_t skid_beat;
+
+  assign out_free  = !out_valid_q || out_ready_i;
+  assign out_take  = out_valid_q && out_ready_i;
+  assign skid_push = land && (skid_valid || !out_free);
+
+  pmd_fifo #(
+      .data_t(beat_t),
+      .DEPTH (SKID_DEPTH)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (skid_push),
+      .in_ready_o (skid_ready),
+      .in_data_i  (land_beat),
+      .out_valid_o(skid_valid),
+      .out_ready_i(out_free),
+      .out_data_o (skid_beat)
+  );
+
+  // OUTPUT REGISTER
+  beat_t                                  out_q;
+  logic  [$bits(out_q.pixel.tag.seq)-1:0] seq_q;
+  logic                                   out_load;
+
+  assign out_load = out_free && (skid_valid || land);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      stored_q    <= '0;
+      seq_q       <= '0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (land && !out_take) begin
+        stored_q <= stored_q + 1'b1;
+      end else if (!land && out_take) begin
+        stored_q <= stored_q - 1'b1;
+      end
+      if (out_take) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q <= skid_valid ? skid_beat : land_beat;
+    end
+  end
+
+  always_comb begin
+    out_data_o         = out_q.pixel;
+    out_data_o.tag.seq = seq_q;
+  end
+
+  assign out_valid_o   = out_valid_q;
+  assign merge_valid_o = out_take && out_q.merge;
+  assign merge_epoch_o = out_q.pixel.tag.epoch;
+  assign merge_delta_o = out_q.delta;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ))
+  else $error("input pixel changed before its handshake");
+
+  output_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ) && $stable(
+      out_q
+  ))
+  else $error("output beat changed before its handshake");
+
+  handshake_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
+  else $error("handshake unknown");
+
+  places_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(issue_valid_q) + 32'(stored_q) <= PLACES)
+  else $error("%0d beats in the sum stage and the output", 32'(issue_valid_q) + 32'(stored_q));
+
+  stored_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stored_q != '0) == out_valid_q)
+  else $error("output register empty with %0d beats stored", stored_q);
+
+  skid_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> skid_ready)
+  else $error("beat landed in a full skid");
+
+  one_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(issue_valid_q && handshake && !in_binned))
+  else $error("unbinned pixel landed together with a block");
+
+  ram_access_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_read && ram_write))
+  else $error("row RAM read and written in one cycle");
+
+  flush_holds_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == STATE_FLUSH |-> !in_ready_o)
+  else $error("input taken during the flush");
+
+  merge_with_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take |-> merge_valid_o == out_data_o.binned)
+  else $error("merge %0d on a beat with binned %0d", merge_valid_o, out_data_o.binned);
+
+  merge_delta_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o |-> merge_delta_o >= -3 && merge_delta_o <= 1)
+  else $error("in-flight change %0d out of range", merge_delta_o);
+
+  // OUTPUT ORDER
+  // Blocks and unbinned pixels alike leave with consecutive indices from 0 within each view.
+  logic             order_seen_q;
+  logic             order_last_q;
+  logic             order_binned_q;
+  logic [PIX_W-1:0] order_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_seen_q <= 1'b0;
+    end else if (out_take) begin
+      order_seen_q   <= 1'b1;
+      order_last_q   <= out_data_o.tag.view_last;
+      order_binned_q <= out_data_o.binned;
+      order_index_q  <= out_data_o.tag.index;
+    end
+  end
+
+  output_view_starts_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && out_data_o.tag.view_first |-> out_data_o.tag.index == '0)
+  else $error("view started at beat %0d", out_data_o.tag.index);
+
+  output_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && order_seen_q |-> (order_last_q ? out_data_o.tag.view_first :
+      !out_data_o.tag.view_first && out_data_o.tag.index == order_index_q + 1'b1 &&
+      out_data_o.binned == order_binned_q))
+  else $error("beat %0d left out of order", out_data_o.tag.index);
+
+  // BLOCK COUNT
+  // The input side counts BW blocks for every block row that a binned view starts, and the
+  // view's physical pixels, and keeps both until the view's last block leaves. The last block
+  // must then have index BW * BH - 1 and the blocks' members that entered must add up to the
+  // pixels.
+  localparam int unsigned VIEW_RING = 4;
+
+  int unsigned count_width_q;  // BW of the input view
+  logic        count_row_odd_q;
+  int unsigned count_blocks_q;
+  int unsigned count_pixels_q;
+  int unsigned count_width;
+  logic        count_row_odd;
+  int unsigned count_blocks;
+  int unsigned count_pixels;
+  int unsigned ring_blocks_q                                                     [VIEW_RING];
+  int unsigned ring_pixels_q                                                     [VIEW_RING];
+  int unsigned views_in_q;
+  int unsigned views_out_q;
+  int unsigned out_entered_q;  // members of the output view that entered, so far
+  int unsigned out_entered;
+
+  assign count_width   = in_first ? (int'(in_data_i.row_pixels) + 1) >> 1 : count_width_q;
+  assign count_row_odd = in_first ? 1'b0 : count_row_odd_q;
+  assign count_blocks  = in_first ? count_width : count_blocks_q;
+  assign count_pixels  = (in_first ? 0 : count_pixels_q) + 1;
+  assign out_entered   = (out_data_o.tag.view_first ? 0 : out_entered_q) + 1 - int'(merge_delta_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      views_in_q  <= 0;
+      views_out_q <= 0;
+    end else begin
+      if (handshake && in_binned) begin
+        count_width_q  <= count_width;
+        count_blocks_q <= count_blocks;
+        count_pixels_q <= count_pixels;
+        if (in_data_i.tag.row_end) begin
+          count_row_odd_q <= !count_row_odd;
+          if (count_row_odd) begin
+            count_blocks_q <= count_blocks + count_width;
+          end
+        end else begin
+          count_row_odd_q <= count_row_odd;
+        end
+        if (in_data_i.tag.view_last) begin
+          ring_blocks_q[views_in_q%VIEW_RING] <= count_blocks;
+          ring_pixels_q[views_in_q%VIEW_RING] <= count_pixels;
+          views_in_q <= views_in_q + 1;
+        end
+      end
+      if (merge_valid_o) begin
+        out_entered_q <= out_entered;
+        if (out_data_o.tag.view_last) begin
+          views_out_q <= views_out_q + 1;
+        end
+      end
+    end
+  end
+
+  views_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) views_in_q - views_out_q < VIEW_RING)
+  else $error("%0d binned views inside the unit", views_in_q - views_out_q);
+
+  last_block_has_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o && out_data_o.tag.view_last |-> views_out_q != views_in_q)
+  else $error("last block of a view whose last pixel never entered");
+
+  last_block_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o && out_data_o.tag.view_last |->
+      int'(out_data_o.tag.index) + 1 == ring_blocks_q[views_out_q%VIEW_RING])
+  else
+    $error(
+        "view ended at block %0d of %0d", out_data_o.tag.index, ring_blocks_q[views_out_q%VIEW_RING]
+    );
+
+  block_members_entered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o && out_data_o.tag.view_last |->
+      out_entered == ring_pixels_q[views_out_q%VIEW_RING])
+  else
+    $error(
+        "blocks took %0d members of a view of %0d pixels",
+        out_entered,
+        ring_pixels_q[views_out_q%VIEW_RING]
+    );
+
+  // WRITTEN ENTRIES
+  // Binned views are numbered from 1 as they enter, and every RAM entry records the view that
+  // wrote it, 0 for none since reset.
+  int unsigned view_number_q;
+  int unsigned issue_view;
+  int unsigned writer_q      [PAIRS];
+
+  assign issue_view = (handshake && in_binned && in_first) ? view_number_q + 1 : view_number_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_number_q <= 0;
+      for (int unsigned c = 0; c < PAIRS; c++) begin
+        writer_q[c] <= 0;
+      end
+    end else begin
+      view_number_q <= issue_view;
+      if (ram_write) begin
+        writer_q[ram_addr] <= issue_view;
+      end
+    end
+  end
+
+  ram_read_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_read |-> issue_view != 0 && writer_q[ram_addr] == issue_view)
+  else $error("row RAM entry %0d read before view %0d wrote it", ram_addr, issue_view);
+
+  // PROGRESS
+  // The check follows the beats from their issue (a block, a flush step or an unbinned pixel)
+  // to the output, where they leave in order and one for one. With R the longest output stall
+  // so far, a waiting beat finds a place after at most R + 2 cycles: a stall, one cycle for the
+  // sum stage to land and one to free a place. An issued beat lands after 2 cycles and then
+  // waits behind at most two stored beats, each of which leaves within R + 1 cycles, which
+  // gives 2 + 3 * (R + 1). The bounds below add a cycle to each base.
+  logic issue_wanted;
+  logic issue_taken;
+
+  assign issue_wanted = state_q == STATE_FLUSH || (in_valid_i && (!in_binned || in_closes));
+  assign issue_taken  = issue || (handshake && !in_binned);
+
+  pmd_progress_check #(
+      .WAIT_BASE     (3),
+      .WAIT_STALLS   (1),
+      .LATENCY_BASE  (6),
+      .LATENCY_STALLS(3),
+      .TRACK_DEPTH   (4)
+  ) u_progress_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_wanted),
+      .in_ready_i (issue_taken),
+      .out_valid_i(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .exempt_i   (1'b0)
+  );
+
+  // INPUT WAIT
+  // An input pixel waits for at most one flush of up to PAIRS blocks and then for its own
+  // place, PAIRS + 1 issues of R + 2 cycles at most each.
+  localparam int unsigned INPUT_WAIT_BASE = (PAIRS + 1) << 1;
+  localparam int unsigned INPUT_WAIT_STALLS = PAIRS + 1;
+
+  int unsigned stall_run_q;
+  int unsigned stall_max_q;
+  int unsigned stall_seen;
+  int unsigned wait_run_q;
+  int unsigned wait_allowance_q;  // INPUT_WAIT_STALLS times the longest stall run so far
+  int unsigned wait_allowance;
+
+  assign stall_seen = (out_valid_o && !out_ready_i && stall_run_q >= stall_max_q) ?
+      stall_run_q + 1 : stall_max_q;
+  assign wait_allowance = wait_allowance_q + ((stall_seen != stall_max_q) ? INPUT_WAIT_STALLS : 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_run_q      <= 0;
+      stall_max_q      <= 0;
+      wait_run_q       <= 0;
+      wait_allowance_q <= 0;
+    end else begin
+      stall_run_q      <= (out_valid_o && !out_ready_i) ? stall_run_q + 1 : 0;
+      stall_max_q      <= stall_seen;
+      wait_run_q       <= (in_valid_i && !in_ready_o) ? wait_run_q + 1 : 0;
+      wait_allowance_q <= wait_allowance;
+    end
+  end
+
+  input_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |-> wait_run_q < INPUT_WAIT_BASE + wait_allowance)
+  else $error("input held for %0d cycles with output stalls of %0d", wait_run_q + 1, stall_seen);
+
+`endif
+
+endmodule
