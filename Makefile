@@ -141,6 +141,13 @@ $(eval $(call cocotb_unit,unit.neighbour.row8,dv/unit/neighbour,tb_neighbour,dv/
 $(eval $(call cocotb_unit,unit.neighbour.bins2,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_BINS=2 +define+PMD_LANES=4))
 $(eval $(call cocotb_run,unit.neighbour.random_start,tb_neighbour,-f dv/unit/neighbour/files.f,test_neighbour_unit,$(CURDIR)/dv/unit/neighbour:$(DV_PYTHONPATH),reset_mid_traffic,1,$(call sim_random_state,7,pmd_neighbour)))
 
+# Block formation of binning: default, ROW_MAX 4, BINS 6, and macro models that read unknown data
+# outside the cycle after a read
+$(eval $(call sv_unit,unit.binning,tb_binning,dv/unit/binning/files.f,1,))
+$(eval $(call sv_unit,unit.binning.row4,tb_binning,dv/unit/binning/files.f,2,+define+PMD_ROW_MAX=4 +define+PMD_PIXELS_MAX=256))
+$(eval $(call sv_unit,unit.binning.bins6,tb_binning,dv/unit/binning/files.f,3,+define+PMD_BINS=6 +define+PMD_ROW_MAX=128))
+$(eval $(call sv_unit,macros.unit.binning,tb_binning,dv/unit/binning/files.f,4,+define+PMD_MACROS +define+PMD_MACRO_READ_X $(sort $(wildcard rtl/macros/*.sv))))
+
 # TOP-LEVEL TESTS
 TOP_TEST_FILES := dv/top/tests.mk $(sort $(wildcard dv/top/tests_*.mk))
 include $(TOP_TEST_FILES)

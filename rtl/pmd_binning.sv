@@ -164,7 +164,8 @@ module pmd_binning
   // ISSUE
   // A block or an unbinned pixel issues only while a place is free among the sum stage, the skid
   // and the output register, counted from registers alone. An unbinned pixel also waits for the
-  // sum stage to drain, because it lands in the same cycle as its handshake.
+  // sum stage to drain, because it lands in the same cycle as its handshake. The data is not
+  // looked at without a valid pixel, since the output register before the unit has no reset.
   logic                 issue_valid_q;
   logic   [PLACE_W-1:0] stored_q;  // beats in the skid and the output register
   logic   [  PIX_W-1:0] block_q;  // index of the next block of the view
@@ -180,7 +181,7 @@ module pmd_binning
 
   assign slot_free = PLACE_W'(issue_valid_q) + stored_q < PLACE_W'(PLACES);
   assign in_ready_o = state_q == STATE_TAKE &&
-      (in_binned ? (!in_closes || slot_free) : (!issue_valid_q && slot_free));
+      ((in_valid_i && in_binned) ? (!in_closes || slot_free) : (!issue_valid_q && slot_free));
   assign flush_issue = state_q == STATE_FLUSH && slot_free;
   assign flush_upper = flush_pair_q <= flush_upper_last_q;
   assign flush_end = flush_pair_q == pair_last_q;
