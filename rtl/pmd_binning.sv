@@ -509,6 +509,10 @@ module pmd_binning
       !(issue_valid_q && handshake && !in_binned))
   else $error("unbinned pixel landed together with a block");
 
+  fresh_read_is_block_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q && issue_valid_q |-> issue_q.upper)
+  else $error("block without an even row met a fresh RAM read");
+
   ram_access_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_read && ram_write))
   else $error("row RAM read and written in one cycle");
