@@ -39,10 +39,13 @@ module pmd_view_seq
     output logic hold_header_o,
 
     // pixels in flight
-    input logic pixel_in_i,
-    input logic pixel_in_epoch_i,
-    input logic pixel_out_i,
-    input logic pixel_out_epoch_i,
+    input logic                             pixel_in_i,
+    input logic                             pixel_in_epoch_i,
+    input logic                             pixel_out_i,
+    input logic                             pixel_out_epoch_i,
+    input logic                             pixel_merge_i,
+    input logic                             pixel_merge_epoch_i,
+    input logic signed [FLIGHT_DELTA_W-1:0] pixel_merge_delta_i,
 
     // epoch records
     output pmd_params_t [1:0]                                     params_o,
@@ -63,7 +66,10 @@ module pmd_view_seq
   // SIZES
   localparam int unsigned MATERIALS = CFG.MATERIALS;
   localparam int unsigned GROUPS = CFG.GROUPS;
-  localparam int unsigned FLIGHT_W = pixel_width(CFG) + 1;  // far above the pipeline depth
+  // One view counts at most its PIXELS_MAX pixels and the ROW_MAX / 2 blocks formed past its
+  // end. The spare bit covers the views behind it, which the pipeline depth keeps far smaller.
+  localparam int unsigned FLIGHT_W = $clog2(CFG.PIXELS_MAX + CFG.ROW_MAX) + 1;
+  localparam int unsigned STEP_W = FLIGHT_DELTA_W + 1;  // one cycle's change, +2 to -4
 
   // EPOCH RECORDS
   pmd_params_t [1:0]                                 params_q;
@@ -155,17 +161,26 @@ module pmd_view_seq
   end
 
   // PIXELS IN FLIGHT
+  // A cycle's change of each epoch is the pixel taken in, the beat sent and the merge delta of a
+  // formed block, each counted for its own epoch only.
+  logic signed [STEP_W-1:0] flight_step[2];
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      flight_step[e] = STEP_W'(pixel_in_i && pixel_in_epoch_i == e[0]) -
+          STEP_W'(pixel_out_i && pixel_out_epoch_i == e[0]);
+      if (pixel_merge_i && pixel_merge_epoch_i == e[0]) begin
+        flight_step[e] = flight_step[e] + STEP_W'(pixel_merge_delta_i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
       for (int unsigned e = 0; e < 2; e++) begin
-        if ((pixel_in_i && pixel_in_epoch_i == e[0]) && !(pixel_out_i && pixel_out_epoch_i == e[0])) begin
-          in_flight_q[e] <= in_flight_q[e] + 1'b1;
-        end else if (!(pixel_in_i && pixel_in_epoch_i == e[0]) &&
-                     (pixel_out_i && pixel_out_epoch_i == e[0])) begin
-          in_flight_q[e] <= in_flight_q[e] - 1'b1;
-        end
+        in_flight_q[e] <= in_flight_q[e] + FLIGHT_W'(flight_step[e]);
       end
     end
   end
@@ -227,9 +242,42 @@ module pmd_view_seq
       pixel_out_i && !(pixel_in_i && pixel_in_epoch_i == pixel_out_epoch_i) |->
       in_flight_q[pixel_out_epoch_i] != '0);
 
+  // next count of each epoch, two bits wider so that a wrap shows
+  localparam int unsigned CHECK_W = FLIGHT_W + 2;
+  localparam logic signed [CHECK_W-1:0] FLIGHT_MAX = CHECK_W'((2 ** FLIGHT_W) - 1);
+
+  logic signed [CHECK_W-1:0] flight_next[2];
+  logic signed [CHECK_W-1:0] merge_after;  // merged epoch's count with the block formed
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      flight_next[e] = signed'(CHECK_W'(in_flight_q[e])) + CHECK_W'(flight_step[e]);
+    end
+    merge_after = signed'(CHECK_W'(in_flight_q[pixel_merge_epoch_i])) + CHECK_W'(pixel_merge_delta_i);
+  end
+
+  a_sum_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_next[0] >= 0 && flight_next[1] >= 0);
+
+  a_sum_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flight_next[0] <= FLIGHT_MAX && flight_next[1] <= FLIGHT_MAX);
+
+  // The members of a block are in flight when it is formed, and a block past the view follows
+  // an earlier beat of its view that is still in flight. A merge that lifted a drained epoch
+  // would let a list start under a block of that epoch.
+  a_merge_members_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_merge_i |-> in_flight_q[pixel_merge_epoch_i] != '0 && merge_after >= 1);
+
+  a_merge_delta_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_merge_i |-> pixel_merge_delta_i >= -3 && pixel_merge_delta_i <= 1);
+
   a_shadow_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_busy_i && !pending_q |-> !(pixel_in_i && pixel_in_epoch_i == shadow));
+      load_busy_i && !pending_q |-> !(pixel_in_i && pixel_in_epoch_i == shadow) &&
+      !(pixel_merge_i && pixel_merge_epoch_i == shadow));
 
   a_grant_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -301,11 +349,18 @@ module pmd_view_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_request_i && granted_q |-> in_flight_q == '0 && !view_active_i);
 
-  // A held START is captured in the cycle after the last pixel of the old epoch leaves.
+  // A held START is captured in the cycle after the last pixel or block of the old epoch leaves.
   a_start_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pixel_out_i && pixel_out_epoch_i == shadow && in_flight_q[shadow] == FLIGHT_W'(1) && !pending_q
+      in_flight_q[shadow] != '0 && flight_next[shadow] == 0 && !pending_q
       ##1 held_q && !load_busy_i && !pending_q |-> load_start_o);
+
+  // an epoch drains only at an output beat, never at a merge
+  for (genvar e = 0; e < 2; e++) begin : g_drain
+    a_drain_by_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        in_flight_q[e] != '0 && flight_next[e] == 0 |-> pixel_out_i && pixel_out_epoch_i == 1'(e));
+  end
 `endif
 
 endmodule

@@ -28,11 +28,14 @@ module pmd_view_seq_formal
     input logic        [group_width(CFG)-1:0] write_group_i,
 
     // free choices of the ingress and the pipeline
-    input logic header_wanted_i,
-    input logic pixel_in_wanted_i,
-    input logic pixel_last_i,
-    input logic pixel_out_wanted_i,
-    input logic pixel_out_epoch_i,
+    input logic                             header_wanted_i,
+    input logic                             pixel_in_wanted_i,
+    input logic                             pixel_last_i,
+    input logic                             pixel_out_wanted_i,
+    input logic                             pixel_out_epoch_i,
+    input logic                             pixel_merge_wanted_i,
+    input logic                             pixel_merge_epoch_i,
+    input logic signed [FLIGHT_DELTA_W-1:0] pixel_merge_delta_i,
 
     // to the loader
     output logic                         start_o,
@@ -44,7 +47,8 @@ module pmd_view_seq_formal
 
   localparam int unsigned GROUPS = CFG.GROUPS;
   localparam int unsigned MATERIALS = CFG.MATERIALS;
-  localparam int unsigned FLIGHT_W = pixel_width(CFG) + 1;
+  localparam int unsigned FLIGHT_W = $clog2(CFG.PIXELS_MAX + CFG.ROW_MAX) + 1;
+  localparam int unsigned CHECK_W = FLIGHT_W + 2;
 
   // DESIGN UNDER PROOF
   logic                                                  view_q;
@@ -58,6 +62,7 @@ module pmd_view_seq_formal
   logic                                                  header_epoch;
   logic                                                  pixel_in;
   logic                                                  pixel_out;
+  logic                                                  pixel_merge;
   pmd_select_t [1:0]                                     select;
   logic        [1:0][       GROUPS-1:0]                  group_mask;
   logic                                                  active_epoch;
@@ -103,6 +108,9 @@ module pmd_view_seq_formal
       .pixel_in_epoch_i        (view_epoch_q),
       .pixel_out_i             (pixel_out),
       .pixel_out_epoch_i       (pixel_out_epoch_i),
+      .pixel_merge_i           (pixel_merge),
+      .pixel_merge_epoch_i     (pixel_merge_epoch_i),
+      .pixel_merge_delta_i     (pixel_merge_delta_i),
       .params_o                (params),
       .select_o                (select),
       .out_shift_o             (out_shift),
@@ -119,14 +127,42 @@ module pmd_view_seq_formal
   // INGRESS AND PIPELINE
   // A header is taken only while no header hold is set, the block is calibrated and no
   // view is active, or in the cycle that hands on the last pixel of the active view.
-  // Pixels enter only during a view and carry its epoch, and leave in any order. The
-  // count in flight stays below the counter's range, as the pipeline holds far fewer.
+  // Pixels enter only during a view and carry its epoch, and leave in any order. A block
+  // of either epoch may be formed while its epoch has something in flight, from members that
+  // are in flight. The count in flight stays below the counter's range, as the pipeline
+  // holds far fewer.
 
   assign view_ends = pixel_in && pixel_last_i;
   assign pixel_in = pixel_in_wanted_i && view_q && (flight_q[view_epoch_q] != '1);
   assign header_accept = header_wanted_i && !hold_request_i && calibrated && (!view_q || view_ends);
   assign view_active = view_q || header_accept;
   assign pixel_out = pixel_out_wanted_i && (flight_q[pixel_out_epoch_i] != '0);
+
+  logic signed [CHECK_W-1:0] merge_after;  // merged epoch's count with the block formed
+  logic signed [CHECK_W-1:0] merge_next;  // and with this cycle's pixel in and beat out
+
+  assign merge_after = signed'(CHECK_W'(flight_q[pixel_merge_epoch_i])) +
+      CHECK_W'(pixel_merge_delta_i);
+  assign merge_next = merge_after + CHECK_W'(pixel_in && view_epoch_q == pixel_merge_epoch_i) -
+      CHECK_W'(pixel_out && pixel_out_epoch_i == pixel_merge_epoch_i);
+  assign pixel_merge = pixel_merge_wanted_i && flight_q[pixel_merge_epoch_i] != '0 &&
+      merge_after >= 1 && merge_next <= CHECK_W'((2 ** FLIGHT_W) - 1);
+
+  always_comb begin
+    assume (pixel_merge_delta_i >= -3 && pixel_merge_delta_i <= 1);
+  end
+
+  logic [1:0][FLIGHT_W-1:0] flight_next;
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      flight_next[e] = flight_q[e] + FLIGHT_W'(pixel_in && view_epoch_q == e[0]) -
+          FLIGHT_W'(pixel_out && pixel_out_epoch_i == e[0]);
+      if (pixel_merge && pixel_merge_epoch_i == e[0]) begin
+        flight_next[e] = flight_next[e] + FLIGHT_W'(pixel_merge_delta_i);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,8 +177,7 @@ module pmd_view_seq_formal
         view_q <= 1'b0;
       end
       for (int unsigned e = 0; e < 2; e++) begin
-        flight_q[e] <= flight_q[e] + FLIGHT_W'(pixel_in && view_epoch_q == e[0])
-            - FLIGHT_W'(pixel_out && pixel_out_epoch_i == e[0]);
+        flight_q[e] <= flight_next[e];
       end
     end
   end
@@ -165,7 +200,8 @@ module pmd_view_seq_formal
   logic                     epoch_q;
   logic                     between_q;  // no view was in progress
   logic                     committed_q;
-  logic                     last_out_q;  // the old epoch's last pixel left
+  logic                     last_out_q;  // the old epoch's last pixel or block left
+  logic                     merge_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -180,6 +216,7 @@ module pmd_view_seq_formal
       between_q       <= 1'b0;
       committed_q     <= 1'b0;
       last_out_q      <= 1'b0;
+      merge_q         <= 1'b0;
     end else begin
       active_select_q <= active_select;
       active_mask_q <= active_mask;
@@ -187,8 +224,8 @@ module pmd_view_seq_formal
       epoch_q <= active_epoch;
       between_q <= header_accept || !view_active;
       committed_q <= committed_q || (active_epoch != epoch_q);
-      last_out_q      <= pixel_out && pixel_out_epoch_i == !active_epoch &&
-          flight_q[!active_epoch] == FLIGHT_W'(1) && !pending;
+      last_out_q <= flight_q[!active_epoch] != '0 && flight_next[!active_epoch] == '0 && !pending;
+      merge_q <= pixel_merge;
     end
   end
 
@@ -451,6 +488,10 @@ module pmd_view_seq_formal
             flight_q[active_epoch] != '0 && committed_q);
       end
       cover (refused_q && calibrated && view_q);
+      cover (pixel_merge && pixel_merge_delta_i == -3 && pixel_out &&
+          pixel_out_epoch_i == pixel_merge_epoch_i);
+      cover (pixel_merge && pixel_merge_delta_i == 1 && pixel_merge_epoch_i != active_epoch);
+      cover (last_out_q && merge_q);
     end
   end
 
