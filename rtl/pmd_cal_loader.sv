@@ -38,7 +38,9 @@ module pmd_cal_loader
     // verilator lint_on UNUSEDSIGNAL
     input logic        [           7:0] desc_count_i,
     input logic        [  DEGREE_W-1:0] degree_i,
-    input logic                         pileup_i,  // MODES.PILEUP of the staged parameters
+    input logic                         pileup_i,          // MODES.PILEUP of the staged parameters
+    input logic                         binning_i,         // MODES.BINNING of the staged parameters
+    input logic                         active_binning_i,  // MODES.BINNING of the active epoch
     input logic                         quiesce_i,
     input pmd_select_t                  active_select_i,
     input logic        [CFG.GROUPS-1:0] active_mask_i,
@@ -153,6 +155,8 @@ module pmd_cal_loader
   logic            [                    7:0] list_count_q;
   logic            [           DEGREE_W-1:0] degree_q;
   logic                                      pileup_q;
+  logic                                      binning_q;
+  logic                                      active_binning_q;
   logic                                      quiesce_q;
   logic                                      write_pass_q;
   logic            [             SLOT_W-1:0] slot_last_q;  // last even slot of a padded group
@@ -332,6 +336,7 @@ module pmd_cal_loader
   logic            end_fault;
   logic            pileup_copy;
   logic            pileup_ready;
+  logic            binning_fault;
   logic            mode_fault;
 
   always_comb begin
@@ -356,7 +361,11 @@ module pmd_cal_loader
   // copy that the write pass will load.
   assign pileup_copy  = active_select_i.pileup ^ tables_q.pileup;
   assign pileup_ready = loaded_q[pileup_copy].pileup || (tables_q.pileup && !writing);
-  assign mode_fault   = pileup_q && !pileup_ready;
+
+  // The layout of AIR and MAP follows the binning enable, so a list that changes it must load
+  // both. Each counts once its CRC has matched, which a verify pass also records.
+  assign binning_fault = (binning_q != active_binning_q) && !(tables_q.air && tables_q.map);
+  assign mode_fault    = (pileup_q && !pileup_ready) || binning_fault;
 
   // The fetch starts one cycle after the state that asks for it, to keep the state
   // decode off the burst registers. Its address and length sources are stable then.
@@ -377,22 +386,24 @@ module pmd_cal_loader
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= S_IDLE;
-      list_base_q  <= '0;
-      list_count_q <= '0;
-      degree_q     <= '0;
-      pileup_q     <= 1'b0;
-      quiesce_q    <= 1'b0;
-      write_pass_q <= 1'b0;
-      slot_last_q  <= '0;
-      desc_page_q  <= '0;
-      desc_slot_q  <= '0;
-      index_q      <= '0;
-      fault_q      <= LOAD_OK;
-      hold_q       <= 1'b0;
-      done_q       <= 1'b0;
-      error_q      <= 1'b0;
-      lost_q       <= 1'b0;
+      state_q          <= S_IDLE;
+      list_base_q      <= '0;
+      list_count_q     <= '0;
+      degree_q         <= '0;
+      pileup_q         <= 1'b0;
+      binning_q        <= 1'b0;
+      active_binning_q <= 1'b0;
+      quiesce_q        <= 1'b0;
+      write_pass_q     <= 1'b0;
+      slot_last_q      <= '0;
+      desc_page_q      <= '0;
+      desc_slot_q      <= '0;
+      index_q          <= '0;
+      fault_q          <= LOAD_OK;
+      hold_q           <= 1'b0;
+      done_q           <= 1'b0;
+      error_q          <= 1'b0;
+      lost_q           <= 1'b0;
     end else begin
       done_q  <= 1'b0;
       error_q <= 1'b0;
@@ -404,16 +415,18 @@ module pmd_cal_loader
       unique case (state_q)
         S_IDLE: begin
           if (start_i) begin
-            list_base_q  <= desc_base_i[ADDR_W-1:DESC_SHIFT];
-            list_count_q <= desc_count_i;
-            degree_q     <= degree_i;
-            pileup_q     <= pileup_i;
-            quiesce_q    <= quiesce_i;
-            write_pass_q <= 1'b0;
-            slot_last_q  <= slot_last;
-            desc_page_q  <= desc_base_i[ADDR_W-1:PAGE_SHIFT];
-            desc_slot_q  <= desc_base_i[PAGE_SHIFT-1:DESC_SHIFT];
-            index_q      <= '0;
+            list_base_q      <= desc_base_i[ADDR_W-1:DESC_SHIFT];
+            list_count_q     <= desc_count_i;
+            degree_q         <= degree_i;
+            pileup_q         <= pileup_i;
+            binning_q        <= binning_i;
+            active_binning_q <= active_binning_i;
+            quiesce_q        <= quiesce_i;
+            write_pass_q     <= 1'b0;
+            slot_last_q      <= slot_last;
+            desc_page_q      <= desc_base_i[ADDR_W-1:PAGE_SHIFT];
+            desc_slot_q      <= desc_base_i[PAGE_SHIFT-1:DESC_SHIFT];
+            index_q          <= '0;
             if (desc_count_i == '0) begin
               state_q <= S_END;
             end else if (desc_base_i[DESC_SHIFT-1:0] != '0) begin
@@ -868,11 +881,15 @@ module pmd_cal_loader
 
   a_mode_table_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_q |-> !pileup_q || pileup_ready);
+      done_q |-> (!pileup_q || pileup_ready) && !binning_fault);
 
   a_mode_table_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      error_q && error_code_q == LOAD_ERR_MODE_TABLE |-> pileup_q && !pileup_ready);
+      error_q && error_code_q == LOAD_ERR_MODE_TABLE |-> (pileup_q && !pileup_ready) || binning_fault);
+
+  a_binning_change_loads_both :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_q && binning_q != active_binning_q |-> tables_q.air && tables_q.map);
 
   a_mode_table_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,6 +17,8 @@ module pmd_cal_loader_formal
     input logic        [  DEGREE_W-1:0] degree_i,
     input logic                         quiesce_i,
     input logic                         pileup_i,
+    input logic                         binning_i,
+    input logic                         active_binning_i,
     input pmd_select_t                  active_select_i,
     input logic        [CFG.GROUPS-1:0] active_mask_i,
     input logic                         calibrated_i,
@@ -79,6 +81,7 @@ module pmd_cal_loader_formal
   logic                             hold_request;
   logic                             hold_granted;
   logic                             busy;
+  logic                             active_binning;
   // list results are outside this proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             write_valid;
@@ -122,6 +125,8 @@ module pmd_cal_loader_formal
       .desc_count_i       (desc_count_i),
       .degree_i           (degree_i),
       .pileup_i           (pileup_i),
+      .binning_i          (binning_i),
+      .active_binning_i   (active_binning),
       .quiesce_i          (quiesce_i),
       .active_select_i    (select),
       .active_mask_i      (mask),
@@ -245,6 +250,13 @@ module pmd_cal_loader_formal
     assign hold_granted = hold_granted_wanted_i && hold_request;
   end
 
+  if (SEQUENCER) begin : g_active_binning
+    assign active_binning =
+        g_sequencer.u_sequencer.params[g_sequencer.u_sequencer.active_epoch].modes[MODE_BINNING];
+  end else begin : g_free_binning
+    assign active_binning = active_binning_i;
+  end
+
   // RUN BOOKKEEPING
   // A run is one fetch of the loader: a descriptor, or the image that it names.
   logic [3:0] state;
@@ -316,6 +328,14 @@ module pmd_cal_loader_formal
   assign pileup_copy  = select.pileup ^ tables.pileup;
   assign pileup_ready = loaded[pileup_copy].pileup || (tables.pileup && verify_pass);
 
+  // a list that changes the binning enable must load AIR and MAP, verified or written
+  logic binning_refused;
+  logic mode_refused;
+
+  assign binning_refused = (u_loader.binning_q != u_loader.active_binning_q) &&
+      !(tables.air && tables.map);
+  assign mode_refused = (u_loader.pileup_q && !pileup_ready) || binning_refused;
+
   logic        quiet;
   logic        idle;
   logic        in_run;
@@ -383,10 +403,10 @@ module pmd_cal_loader_formal
       // a list with pile-up on ends well exactly when the PILEUP copy of the new epoch is
       // loaded, or in the verify pass has matched its CRC
       if (done) begin
-        assert (!u_loader.pileup_q || pileup_ready);
+        assert (!mode_refused);
       end
       if (error && error_code == LOAD_ERR_MODE_TABLE) begin
-        assert (u_loader.pileup_q && !pileup_ready);
+        assert (mode_refused);
       end
     end
   end
@@ -450,7 +470,7 @@ module pmd_cal_loader_formal
 
       // MODE_TABLE
       if (state == S_REPORT && u_loader.fault_q == LOAD_ERR_MODE_TABLE) begin
-        assert (u_loader.pileup_q && !pileup_ready);
+        assert (mode_refused);
       end
 
       // descriptor run
@@ -552,6 +572,7 @@ module pmd_cal_loader_formal
     always_comb begin
       assume (staged_params_i.degree == degree_i);
       assume (staged_params_i.modes[MODE_PILEUP] == pileup_i);
+      assume (staged_params_i.modes[MODE_BINNING] == binning_i);
     end
 
     always_comb begin
@@ -559,6 +580,12 @@ module pmd_cal_loader_formal
         // a commit that enables pile-up installs a loaded PILEUP copy
         if (pending && records_params[!epoch].modes[MODE_PILEUP]) begin
           assert (loaded[next_copy].pileup);
+        end
+
+        // a commit that changes the binning enable installs a new AIR and MAP
+        if (pending && records_params[!epoch].modes[MODE_BINNING] !=
+            records_params[epoch].modes[MODE_BINNING]) begin
+          assert (tables.air && tables.map);
         end
 
         // an epoch with pile-up that is active or has pixels in flight reads a loaded copy
@@ -575,6 +602,8 @@ module pmd_cal_loader_formal
       if (rst_ni && started_q) begin
         if (busy || pending) begin
           assert (u_loader.pileup_q == records_params[!epoch].modes[MODE_PILEUP]);
+          assert (u_loader.binning_q == records_params[!epoch].modes[MODE_BINNING]);
+          assert (u_loader.active_binning_q == records_params[epoch].modes[MODE_BINNING]);
         end
         if (done) begin
           assert (!verify_pass);
@@ -714,6 +743,7 @@ module pmd_cal_loader_formal
       cover (done);
       cover (write_valid && write.table_id == TABLE_PILEUP);
       cover (error && error_code == LOAD_ERR_MODE_TABLE);
+      cover (error && error_code == LOAD_ERR_MODE_TABLE && !u_loader.pileup_q);
     end
   end
 

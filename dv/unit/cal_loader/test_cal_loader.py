@@ -192,6 +192,7 @@ class Outcome:
     map_mask: int = 0
     lost: bool = False
     loaded: int = 0
+    binning: bool = False  # the list's captured MODES.BINNING
 
 
 class LoaderModel:
@@ -205,19 +206,19 @@ class LoaderModel:
     def loaded_bits(self):
         return select_set(self.loaded[0]) | (select_set(self.loaded[1]) << SELECT_W)
 
-    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup=False):
-        outcome = self._run(descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup)
+    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes):
+        outcome = self._run(descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes)
         outcome.loaded = self.loaded_bits()
         return outcome
 
-    def _run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup):
+    def _run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes):
         if descs and base % 32:
             return Outcome(E_ALIGN, 0)
         passes = [False, True] if quiesce else [True]
         outcome = None
         for writing in passes:
             outcome = self._pass(
-                descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup
+                descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, modes
             )
             if outcome.code != OK:
                 if quiesce and writing:
@@ -226,7 +227,7 @@ class LoaderModel:
                 return outcome
         return outcome
 
-    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup):
+    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, modes):
         cfg = self.cfg
         out = Outcome()
         touched = set()
@@ -312,14 +313,26 @@ class LoaderModel:
             if new_mask >> g & 1 and g not in touched and self.valid.get(g) != degree:
                 out.code = E_INVALID
                 return out
-        if pileup:
+        mode_table = False
+        if modes.pileup:
             new_copy = (active_select >> SELECT_BIT[PILEUP] & 1) ^ (PILEUP in tables)
             # the verify pass writes nothing, so a PILEUP image whose CRC matched stands for its copy
             verified = not writing and PILEUP in tables
             if not verified and PILEUP not in self.loaded[new_copy]:
-                out.code = E_MODE_TABLE
-                return out
+                mode_table = True
+        # AIR and MAP change their layout with the binning enable, in either pass
+        if modes.binning != modes.active_binning and not {AIR, MAP} <= tables:
+            mode_table = True
+        if mode_table:
+            out.code = E_MODE_TABLE
         return out
+
+
+@dataclass
+class Modes:
+    pileup: bool = False
+    binning: bool = False
+    active_binning: bool = False  # BINNING of the active epoch, 0 before the first commit
 
 
 # MEMORY WITH FAULTS AND LATENCY
@@ -367,6 +380,7 @@ class Bench:
         self.calibrated = False
         self.active_select = 0
         self.active_mask = 0
+        self.active_binning = False
         self.on_hold = None
 
     def _pause(self, probability):
@@ -383,6 +397,8 @@ class Bench:
         dut.desc_count_i.value = 0
         dut.degree_i.value = 1
         dut.pileup_i.value = 0
+        dut.binning_i.value = 0
+        dut.active_binning_i.value = 0
         dut.quiesce_i.value = 0
         dut.active_select_i.value = 0
         dut.active_mask_i.value = 0
@@ -443,10 +459,13 @@ class Bench:
         self.ram.write(addr, data)
 
     async def run_list(
-        self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0, pileup=False
+        self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0, pileup=False, binning=None
     ):
         dut = self.dut
         faults = faults or {}
+        # a list keeps the binning enable of the active epoch unless it names one
+        binning = self.active_binning if binning is None else binning
+        modes = Modes(pileup=pileup, binning=binning, active_binning=self.active_binning)
         for i, d in enumerate(descs):
             self.place(base + 32 * i, d.encode())
             self.place(d.source, d.data)
@@ -457,7 +476,7 @@ class Bench:
             else:
                 self.ram.error_addrs.add((descs[i].source & ~7) + 8 * beat)
         expected = self.model.run(
-            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults, pileup
+            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults, modes
         )
         self.writes = []
         self.ar_log = []
@@ -466,6 +485,8 @@ class Bench:
         dut.desc_count_i.value = len(descs)
         dut.degree_i.value = degree
         dut.pileup_i.value = int(pileup)
+        dut.binning_i.value = int(binning)
+        dut.active_binning_i.value = int(self.active_binning)
         dut.quiesce_i.value = int(quiesce)
         dut.active_select_i.value = self.active_select
         dut.active_mask_i.value = self.active_mask
@@ -478,6 +499,8 @@ class Bench:
         dut.quiesce_i.value = 0
         # the mode is captured with the list, so a later change of the staged value has no effect
         dut.pileup_i.value = int(not pileup)
+        dut.binning_i.value = int(not binning)
+        dut.active_binning_i.value = int(not self.active_binning)
         await ReadOnly()
         assert int(dut.error_code_o.value) == OK and int(dut.error_index_o.value) == 0, (
             "ERROR and INDEX not cleared when the list is captured"
@@ -520,6 +543,7 @@ class Bench:
             # idle gap so that a beat left over from an undrained burst is seen by the monitor
             await ClockCycles(dut.clk_i, 24)
         done, error, lost, tables, map_mask, map_mask_valid = result
+        expected.binning = binning
         return expected, dict(
             done=done,
             error=error,
@@ -591,6 +615,7 @@ class Bench:
     def commit(self, expected):
         """Apply a good list the way the view sequencer would."""
         self.calibrated = True
+        self.active_binning = expected.binning
         self.active_select ^= expected.tables
         if expected.tables >> MAP & 1:
             self.active_mask = expected.map_mask
