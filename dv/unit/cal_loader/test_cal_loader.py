@@ -1007,3 +1007,76 @@ async def test_mode_table(dut):
     await expect(bench, "pileup and bad with pileup", OK, descs, pileup=True)
     # a mode-off commit after a refused one
     await expect(bench, "air without pileup", OK, air())
+
+
+@cocotb.test()
+async def test_binning_tables(dut):
+    """MODE_TABLE for a list that changes MODES.BINNING without loading both AIR and MAP."""
+    bench, cfg, rng = await setup(dut, SEED + 10)
+    degree = cfg.max_degree
+
+    def tables(*kinds):
+        images = {
+            RATE: lambda: rate_image(rng),
+            AIR: lambda: air_image(cfg, rng),
+            BAD: lambda: bad_image(cfg, rng),
+            MAP: lambda: map_image(cfg, rng, [0, 1]),
+        }
+        return lay_out([Descriptor(kind, images[kind](), 0) for kind in kinds], 0x30000)
+
+    # the first list loads every table, so it may set BINNING
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2))
+    await expect(bench, "first list, binning on", OK, descs, binning=True)
+    assert bench.active_binning
+
+    # turning binning off needs both AIR and MAP, and the refusal reports INDEX = DESC_COUNT
+    refusals = [
+        ("air only", (AIR,)),
+        ("map only", (MAP,)),
+        ("neither", (RATE, BAD)),
+        ("empty", ()),
+        ("air, bad and rate", (AIR, BAD, RATE)),
+    ]
+    for label, kinds in refusals:
+        select_before = bench.active_select
+        _, got = await expect(bench, f"binning off, {label}", E_MODE_TABLE, tables(*kinds), binning=False)
+        assert got["index"] == len(kinds), f"{label}: index {got['index']}"
+        assert got["error"] == 1 and got["done"] == 0
+        assert bench.active_binning and bench.active_select == select_before
+
+    # with both it commits, in either order and with other tables beside them
+    await expect(bench, "binning off, map and air", OK, tables(MAP, AIR), binning=False)
+    assert not bench.active_binning
+    await expect(bench, "binning on, air, rate and map", OK, tables(AIR, RATE, MAP), binning=True)
+    assert bench.active_binning
+
+    # a list that keeps the enable needs neither
+    await expect(bench, "binning kept, rate", OK, tables(RATE), binning=True)
+    await expect(bench, "binning kept, empty", OK, [], binning=True)
+    await expect(bench, "binning kept, air", OK, tables(AIR))
+    await expect(bench, "binning off, map only", E_MODE_TABLE, tables(MAP), binning=False)
+
+    # an AIR whose CRC fails aborts the list before the end-of-list checks
+    wrong = Descriptor(AIR, air_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 4
+    descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0, 1]), 0), wrong], 0x30000)
+    await expect(bench, "binning off, air crc", E_CRC, descs, binning=False)
+
+    # both reasons at once give one MODE_TABLE, and each alone gives it too
+    assert not loaded(bench, PILEUP, 0) and not loaded(bench, PILEUP, 1)
+    _, got = await expect(bench, "both reasons", E_MODE_TABLE, tables(RATE), binning=False, pileup=True)
+    assert got["index"] == 1
+    await expect(bench, "pileup reason only", E_MODE_TABLE, tables(MAP, AIR), binning=False, pileup=True)
+    await expect(bench, "binning reason only", E_MODE_TABLE, tables(RATE), binning=False)
+    assert bench.active_binning
+
+    # A quiesced list counts AIR and MAP that matched their CRC in the verify pass. Without
+    # them it is refused there, before the hold.
+    coef = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
+    _, got = await expect(bench, "quiesced, air only", E_MODE_TABLE, lay_out([coef, *tables(AIR)], 0x20000),
+                          quiesce=True, binning=False)
+    assert got["holds"] == 0 and got["index"] == 2
+    descs = lay_out([tables(AIR)[0], coef, tables(MAP)[0]], 0x20000)
+    _, got = await expect(bench, "quiesced, air and map", OK, descs, quiesce=True, binning=False)
+    assert got["holds"] == 1
+    assert not bench.active_binning
