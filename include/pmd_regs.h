@@ -110,7 +110,8 @@
 /* MODES and ACTIVE_MODES */
 #define PMD_MODES_CHARGE_SHARING    (1u << 0)
 #define PMD_MODES_PILEUP            (1u << 1)
-#define PMD_MODES_MASK              0x00000003u
+#define PMD_MODES_BINNING           (1u << 2)
+#define PMD_MODES_MASK              0x00000007u
 
 /* EDGE_GAIN and CORNER_GAIN, signed Q1.15 */
 #define PMD_GAIN_MASK               0x0000FFFFu
