@@ -588,6 +588,15 @@ module pmd_cal_loader_formal
           assert (tables.air && tables.map);
         end
 
+        // a list refused for the binning enable leaves both records as they were at its start
+        if (g_sequencer.u_sequencer.refused_q && error_code == LOAD_ERR_MODE_TABLE &&
+            u_loader.binning_q != u_loader.active_binning_q) begin
+          assert (epoch == g_sequencer.u_sequencer.epoch_start_q && !pending &&
+              records_select == g_sequencer.u_sequencer.select_start_q &&
+              g_sequencer.u_sequencer.group_mask == g_sequencer.u_sequencer.mask_start_q &&
+              records_params[epoch] == g_sequencer.u_sequencer.params_start_q);
+        end
+
         // an epoch with pile-up that is active or has pixels in flight reads a loaded copy
         for (int unsigned e = 0; e < 2; e++) begin
           if (live[e] && records_params[e].modes[MODE_PILEUP]) begin
