@@ -17,6 +17,8 @@ module pmd_cal_loader_formal
     input logic        [  DEGREE_W-1:0] degree_i,
     input logic                         quiesce_i,
     input logic                         pileup_i,
+    input logic                         binning_i,
+    input logic                         active_binning_i,
     input pmd_select_t                  active_select_i,
     input logic        [CFG.GROUPS-1:0] active_mask_i,
     input logic                         calibrated_i,
@@ -27,15 +29,18 @@ module pmd_cal_loader_formal
     input logic        [           1:0] rresp_i,
 
     // free choices of the register file and the pipeline, with the sequencer
-    input logic                                             load_request_i,
-    input pmd_params_t                                      staged_params_i,
-    input logic        [CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
-    input logic                                             staged_gains_i,
-    input logic                                             header_wanted_i,
-    input logic                                             pixel_in_wanted_i,
-    input logic                                             pixel_last_i,
-    input logic                                             pixel_out_wanted_i,
-    input logic                                             pixel_out_epoch_i
+    input logic                                              load_request_i,
+    input pmd_params_t                                       staged_params_i,
+    input logic        [ CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] staged_out_shift_i,
+    input logic                                              staged_gains_i,
+    input logic                                              header_wanted_i,
+    input logic                                              pixel_in_wanted_i,
+    input logic                                              pixel_last_i,
+    input logic                                              pixel_out_wanted_i,
+    input logic                                              pixel_out_epoch_i,
+    input logic                                              pixel_merge_wanted_i,
+    input logic                                              pixel_merge_epoch_i,
+    input logic signed [FLIGHT_DELTA_W-1:0]                  pixel_merge_delta_i
 );
 
   localparam int unsigned OUTSTANDING = 4;
@@ -76,6 +81,7 @@ module pmd_cal_loader_formal
   logic                             hold_request;
   logic                             hold_granted;
   logic                             busy;
+  logic                             active_binning;
   // list results are outside this proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             write_valid;
@@ -119,6 +125,8 @@ module pmd_cal_loader_formal
       .desc_count_i       (desc_count_i),
       .degree_i           (degree_i),
       .pileup_i           (pileup_i),
+      .binning_i          (binning_i),
+      .active_binning_i   (active_binning),
       .quiesce_i          (quiesce_i),
       .active_select_i    (select),
       .active_mask_i      (mask),
@@ -203,33 +211,36 @@ module pmd_cal_loader_formal
         .CFG            (CFG),
         .LOADER_CONTRACT(1'b0)
     ) u_sequencer (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .load_request_i    (load_request_i),
-        .staged_params_i   (staged_params_i),
-        .staged_out_shift_i(staged_out_shift_i),
-        .staged_gains_i    (staged_gains_i),
-        .busy_i            (busy),
-        .done_i            (done),
-        .error_i           (error),
-        .lost_i            (lost),
-        .tables_i          (tables),
-        .map_mask_i        (map_mask),
-        .hold_request_i    (hold_request),
-        .write_valid_i     (write_valid),
-        .write_table_i     (write.table_id),
-        .write_copy_i      (write.copy),
-        .write_group_i     (write.addr[group_width(CFG)-1:0]),
-        .header_wanted_i   (header_wanted_i),
-        .pixel_in_wanted_i (pixel_in_wanted_i),
-        .pixel_last_i      (pixel_last_i),
-        .pixel_out_wanted_i(pixel_out_wanted_i),
-        .pixel_out_epoch_i (pixel_out_epoch_i),
-        .start_o           (start),
-        .active_select_o   (select),
-        .active_mask_o     (mask),
-        .calibrated_o      (calibrated),
-        .hold_granted_o    (hold_granted)
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .load_request_i      (load_request_i),
+        .staged_params_i     (staged_params_i),
+        .staged_out_shift_i  (staged_out_shift_i),
+        .staged_gains_i      (staged_gains_i),
+        .busy_i              (busy),
+        .done_i              (done),
+        .error_i             (error),
+        .lost_i              (lost),
+        .tables_i            (tables),
+        .map_mask_i          (map_mask),
+        .hold_request_i      (hold_request),
+        .write_valid_i       (write_valid),
+        .write_table_i       (write.table_id),
+        .write_copy_i        (write.copy),
+        .write_group_i       (write.addr[group_width(CFG)-1:0]),
+        .header_wanted_i     (header_wanted_i),
+        .pixel_in_wanted_i   (pixel_in_wanted_i),
+        .pixel_last_i        (pixel_last_i),
+        .pixel_out_wanted_i  (pixel_out_wanted_i),
+        .pixel_out_epoch_i   (pixel_out_epoch_i),
+        .pixel_merge_wanted_i(pixel_merge_wanted_i),
+        .pixel_merge_epoch_i (pixel_merge_epoch_i),
+        .pixel_merge_delta_i (pixel_merge_delta_i),
+        .start_o             (start),
+        .active_select_o     (select),
+        .active_mask_o       (mask),
+        .calibrated_o        (calibrated),
+        .hold_granted_o      (hold_granted)
     );
   end else begin : g_free
     assign start        = start_wanted_i && !busy;
@@ -237,6 +248,13 @@ module pmd_cal_loader_formal
     assign mask         = busy ? mask_q : active_mask_i;
     assign calibrated   = busy ? calibrated_q : calibrated_i;
     assign hold_granted = hold_granted_wanted_i && hold_request;
+  end
+
+  if (SEQUENCER) begin : g_active_binning
+    assign active_binning =
+        g_sequencer.u_sequencer.params[g_sequencer.u_sequencer.active_epoch].modes[MODE_BINNING];
+  end else begin : g_free_binning
+    assign active_binning = active_binning_i;
   end
 
   // RUN BOOKKEEPING
@@ -310,6 +328,14 @@ module pmd_cal_loader_formal
   assign pileup_copy  = select.pileup ^ tables.pileup;
   assign pileup_ready = loaded[pileup_copy].pileup || (tables.pileup && verify_pass);
 
+  // a list that changes the binning enable must load AIR and MAP, verified or written
+  logic binning_refused;
+  logic mode_refused;
+
+  assign binning_refused = (u_loader.binning_q != u_loader.active_binning_q) &&
+      !(tables.air && tables.map);
+  assign mode_refused = (u_loader.pileup_q && !pileup_ready) || binning_refused;
+
   logic        quiet;
   logic        idle;
   logic        in_run;
@@ -377,10 +403,10 @@ module pmd_cal_loader_formal
       // a list with pile-up on ends well exactly when the PILEUP copy of the new epoch is
       // loaded, or in the verify pass has matched its CRC
       if (done) begin
-        assert (!u_loader.pileup_q || pileup_ready);
+        assert (!mode_refused);
       end
       if (error && error_code == LOAD_ERR_MODE_TABLE) begin
-        assert (u_loader.pileup_q && !pileup_ready);
+        assert (mode_refused);
       end
     end
   end
@@ -444,7 +470,7 @@ module pmd_cal_loader_formal
 
       // MODE_TABLE
       if (state == S_REPORT && u_loader.fault_q == LOAD_ERR_MODE_TABLE) begin
-        assert (u_loader.pileup_q && !pileup_ready);
+        assert (mode_refused);
       end
 
       // descriptor run
@@ -546,6 +572,7 @@ module pmd_cal_loader_formal
     always_comb begin
       assume (staged_params_i.degree == degree_i);
       assume (staged_params_i.modes[MODE_PILEUP] == pileup_i);
+      assume (staged_params_i.modes[MODE_BINNING] == binning_i);
     end
 
     always_comb begin
@@ -553,6 +580,21 @@ module pmd_cal_loader_formal
         // a commit that enables pile-up installs a loaded PILEUP copy
         if (pending && records_params[!epoch].modes[MODE_PILEUP]) begin
           assert (loaded[next_copy].pileup);
+        end
+
+        // a commit that changes the binning enable installs a new AIR and MAP
+        if (pending && records_params[!epoch].modes[MODE_BINNING] !=
+            records_params[epoch].modes[MODE_BINNING]) begin
+          assert (tables.air && tables.map);
+        end
+
+        // a list refused for the binning enable leaves both records as they were at its start
+        if (g_sequencer.u_sequencer.refused_q && error_code == LOAD_ERR_MODE_TABLE &&
+            u_loader.binning_q != u_loader.active_binning_q) begin
+          assert (epoch == g_sequencer.u_sequencer.epoch_start_q && !pending &&
+              records_select == g_sequencer.u_sequencer.select_start_q &&
+              g_sequencer.u_sequencer.group_mask == g_sequencer.u_sequencer.mask_start_q &&
+              records_params[epoch] == g_sequencer.u_sequencer.params_start_q);
         end
 
         // an epoch with pile-up that is active or has pixels in flight reads a loaded copy
@@ -569,6 +611,8 @@ module pmd_cal_loader_formal
       if (rst_ni && started_q) begin
         if (busy || pending) begin
           assert (u_loader.pileup_q == records_params[!epoch].modes[MODE_PILEUP]);
+          assert (u_loader.binning_q == records_params[!epoch].modes[MODE_BINNING]);
+          assert (u_loader.active_binning_q == records_params[epoch].modes[MODE_BINNING]);
         end
         if (done) begin
           assert (!verify_pass);
@@ -708,6 +752,7 @@ module pmd_cal_loader_formal
       cover (done);
       cover (write_valid && write.table_id == TABLE_PILEUP);
       cover (error && error_code == LOAD_ERR_MODE_TABLE);
+      cover (error && error_code == LOAD_ERR_MODE_TABLE && !u_loader.pileup_q);
     end
   end
 

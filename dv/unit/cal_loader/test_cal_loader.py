@@ -192,6 +192,7 @@ class Outcome:
     map_mask: int = 0
     lost: bool = False
     loaded: int = 0
+    binning: bool = False  # the list's captured MODES.BINNING
 
 
 class LoaderModel:
@@ -205,19 +206,19 @@ class LoaderModel:
     def loaded_bits(self):
         return select_set(self.loaded[0]) | (select_set(self.loaded[1]) << SELECT_W)
 
-    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup=False):
-        outcome = self._run(descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup)
+    def run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes):
+        outcome = self._run(descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes)
         outcome.loaded = self.loaded_bits()
         return outcome
 
-    def _run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, pileup):
+    def _run(self, descs, base, degree, quiesce, calibrated, active_mask, active_select, faults, modes):
         if descs and base % 32:
             return Outcome(E_ALIGN, 0)
         passes = [False, True] if quiesce else [True]
         outcome = None
         for writing in passes:
             outcome = self._pass(
-                descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup
+                descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, modes
             )
             if outcome.code != OK:
                 if quiesce and writing:
@@ -226,7 +227,7 @@ class LoaderModel:
                 return outcome
         return outcome
 
-    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, pileup):
+    def _pass(self, descs, degree, quiesce, writing, calibrated, active_mask, active_select, faults, modes):
         cfg = self.cfg
         out = Outcome()
         touched = set()
@@ -312,14 +313,26 @@ class LoaderModel:
             if new_mask >> g & 1 and g not in touched and self.valid.get(g) != degree:
                 out.code = E_INVALID
                 return out
-        if pileup:
+        mode_table = False
+        if modes.pileup:
             new_copy = (active_select >> SELECT_BIT[PILEUP] & 1) ^ (PILEUP in tables)
             # the verify pass writes nothing, so a PILEUP image whose CRC matched stands for its copy
             verified = not writing and PILEUP in tables
             if not verified and PILEUP not in self.loaded[new_copy]:
-                out.code = E_MODE_TABLE
-                return out
+                mode_table = True
+        # AIR and MAP change their layout with the binning enable, in either pass
+        if modes.binning != modes.active_binning and not {AIR, MAP} <= tables:
+            mode_table = True
+        if mode_table:
+            out.code = E_MODE_TABLE
         return out
+
+
+@dataclass
+class Modes:
+    pileup: bool = False
+    binning: bool = False
+    active_binning: bool = False  # BINNING of the active epoch, 0 before the first commit
 
 
 # MEMORY WITH FAULTS AND LATENCY
@@ -367,6 +380,7 @@ class Bench:
         self.calibrated = False
         self.active_select = 0
         self.active_mask = 0
+        self.active_binning = False
         self.on_hold = None
 
     def _pause(self, probability):
@@ -383,6 +397,8 @@ class Bench:
         dut.desc_count_i.value = 0
         dut.degree_i.value = 1
         dut.pileup_i.value = 0
+        dut.binning_i.value = 0
+        dut.active_binning_i.value = 0
         dut.quiesce_i.value = 0
         dut.active_select_i.value = 0
         dut.active_mask_i.value = 0
@@ -443,10 +459,13 @@ class Bench:
         self.ram.write(addr, data)
 
     async def run_list(
-        self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0, pileup=False
+        self, descs, base, degree, quiesce=False, faults=None, on_hold=None, start_delay=0, pileup=False, binning=None
     ):
         dut = self.dut
         faults = faults or {}
+        # a list keeps the binning enable of the active epoch unless it names one
+        binning = self.active_binning if binning is None else binning
+        modes = Modes(pileup=pileup, binning=binning, active_binning=self.active_binning)
         for i, d in enumerate(descs):
             self.place(base + 32 * i, d.encode())
             self.place(d.source, d.data)
@@ -457,7 +476,7 @@ class Bench:
             else:
                 self.ram.error_addrs.add((descs[i].source & ~7) + 8 * beat)
         expected = self.model.run(
-            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults, pileup
+            descs, base, degree, quiesce, self.calibrated, self.active_mask, self.active_select, faults, modes
         )
         self.writes = []
         self.ar_log = []
@@ -466,6 +485,8 @@ class Bench:
         dut.desc_count_i.value = len(descs)
         dut.degree_i.value = degree
         dut.pileup_i.value = int(pileup)
+        dut.binning_i.value = int(binning)
+        dut.active_binning_i.value = int(self.active_binning)
         dut.quiesce_i.value = int(quiesce)
         dut.active_select_i.value = self.active_select
         dut.active_mask_i.value = self.active_mask
@@ -478,6 +499,8 @@ class Bench:
         dut.quiesce_i.value = 0
         # the mode is captured with the list, so a later change of the staged value has no effect
         dut.pileup_i.value = int(not pileup)
+        dut.binning_i.value = int(not binning)
+        dut.active_binning_i.value = int(not self.active_binning)
         await ReadOnly()
         assert int(dut.error_code_o.value) == OK and int(dut.error_index_o.value) == 0, (
             "ERROR and INDEX not cleared when the list is captured"
@@ -520,6 +543,7 @@ class Bench:
             # idle gap so that a beat left over from an undrained burst is seen by the monitor
             await ClockCycles(dut.clk_i, 24)
         done, error, lost, tables, map_mask, map_mask_valid = result
+        expected.binning = binning
         return expected, dict(
             done=done,
             error=error,
@@ -591,6 +615,7 @@ class Bench:
     def commit(self, expected):
         """Apply a good list the way the view sequencer would."""
         self.calibrated = True
+        self.active_binning = expected.binning
         self.active_select ^= expected.tables
         if expected.tables >> MAP & 1:
             self.active_mask = expected.map_mask
@@ -982,3 +1007,76 @@ async def test_mode_table(dut):
     await expect(bench, "pileup and bad with pileup", OK, descs, pileup=True)
     # a mode-off commit after a refused one
     await expect(bench, "air without pileup", OK, air())
+
+
+@cocotb.test()
+async def test_binning_tables(dut):
+    """MODE_TABLE for a list that changes MODES.BINNING without loading both AIR and MAP."""
+    bench, cfg, rng = await setup(dut, SEED + 10)
+    degree = cfg.max_degree
+
+    def tables(*kinds):
+        images = {
+            RATE: lambda: rate_image(rng),
+            AIR: lambda: air_image(cfg, rng),
+            BAD: lambda: bad_image(cfg, rng),
+            MAP: lambda: map_image(cfg, rng, [0, 1]),
+        }
+        return lay_out([Descriptor(kind, images[kind](), 0) for kind in kinds], 0x30000)
+
+    # the first list loads every table, so it may set BINNING
+    descs = full_list(cfg, rng, 0x10000, degree, [0, 1], (0, 2))
+    await expect(bench, "first list, binning on", OK, descs, binning=True)
+    assert bench.active_binning
+
+    # turning binning off needs both AIR and MAP, and the refusal reports INDEX = DESC_COUNT
+    refusals = [
+        ("air only", (AIR,)),
+        ("map only", (MAP,)),
+        ("neither", (RATE, BAD)),
+        ("empty", ()),
+        ("air, bad and rate", (AIR, BAD, RATE)),
+    ]
+    for label, kinds in refusals:
+        select_before = bench.active_select
+        _, got = await expect(bench, f"binning off, {label}", E_MODE_TABLE, tables(*kinds), binning=False)
+        assert got["index"] == len(kinds), f"{label}: index {got['index']}"
+        assert got["error"] == 1 and got["done"] == 0
+        assert bench.active_binning and bench.active_select == select_before
+
+    # with both it commits, in either order and with other tables beside them
+    await expect(bench, "binning off, map and air", OK, tables(MAP, AIR), binning=False)
+    assert not bench.active_binning
+    await expect(bench, "binning on, air, rate and map", OK, tables(AIR, RATE, MAP), binning=True)
+    assert bench.active_binning
+
+    # a list that keeps the enable needs neither
+    await expect(bench, "binning kept, rate", OK, tables(RATE), binning=True)
+    await expect(bench, "binning kept, empty", OK, [], binning=True)
+    await expect(bench, "binning kept, air", OK, tables(AIR))
+    await expect(bench, "binning off, map only", E_MODE_TABLE, tables(MAP), binning=False)
+
+    # an AIR whose CRC fails aborts the list before the end-of-list checks
+    wrong = Descriptor(AIR, air_image(cfg, rng), 0)
+    wrong.crc = zlib.crc32(wrong.data) ^ 4
+    descs = lay_out([Descriptor(MAP, map_image(cfg, rng, [0, 1]), 0), wrong], 0x30000)
+    await expect(bench, "binning off, air crc", E_CRC, descs, binning=False)
+
+    # both reasons at once give one MODE_TABLE, and each alone gives it too
+    assert not loaded(bench, PILEUP, 0) and not loaded(bench, PILEUP, 1)
+    _, got = await expect(bench, "both reasons", E_MODE_TABLE, tables(RATE), binning=False, pileup=True)
+    assert got["index"] == 1
+    await expect(bench, "pileup reason only", E_MODE_TABLE, tables(MAP, AIR), binning=False, pileup=True)
+    await expect(bench, "binning reason only", E_MODE_TABLE, tables(RATE), binning=False)
+    assert bench.active_binning
+
+    # A quiesced list counts AIR and MAP that matched their CRC in the verify pass. Without
+    # them it is refused there, before the hold.
+    coef = Descriptor(COEF, coef_image(cfg, rng, degree, 2), 0, 0, 2)
+    _, got = await expect(bench, "quiesced, air only", E_MODE_TABLE, lay_out([coef, *tables(AIR)], 0x20000),
+                          quiesce=True, binning=False)
+    assert got["holds"] == 0 and got["index"] == 2
+    descs = lay_out([tables(AIR)[0], coef, tables(MAP)[0]], 0x20000)
+    _, got = await expect(bench, "quiesced, air and map", OK, descs, quiesce=True, binning=False)
+    assert got["holds"] == 1
+    assert not bench.active_binning
