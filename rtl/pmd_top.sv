@@ -112,6 +112,9 @@ module pmd_top
   logic                                                               window_valid;
   logic                                                               window_ready;
   window_pixel_t                                                      window_pixel;
+  logic                                                               block_valid;
+  logic                                                               block_ready;
+  window_pixel_t                                                      block_pixel;
   logic                                                               line_valid;
   logic                                                               line_ready;
   line_pixel_t                                                        line_pixel;
@@ -125,7 +128,7 @@ module pmd_top
   logic                                                               header_accept;
   logic                                                               header_epoch;
   logic                                                               header_new_calibration;
-  logic                                                               header_charge_sharing;
+  logic                                                               header_row_modes;
   logic                                                               hold_header;
   logic                                                               view_active;
   logic                                                               ev_view;
@@ -208,7 +211,8 @@ module pmd_top
   logic            [           5:0][           31:0]                  counters;
 
   assign admit = enable & calibrated;
-  assign header_charge_sharing = params[header_epoch].modes[MODE_CHARGE_SHARING];
+  assign header_row_modes = params[header_epoch].modes[MODE_CHARGE_SHARING] |
+      params[header_epoch].modes[MODE_BINNING];
 
   // INGRESS AND VIEW CHECKER
   pmd_ingress #(
@@ -228,7 +232,7 @@ module pmd_top
       .close_timeout_i         (close_timeout),
       .header_epoch_i          (header_epoch),
       .header_new_calibration_i(header_new_calibration),
-      .header_charge_sharing_i (header_charge_sharing),
+      .header_row_modes_i      (header_row_modes),
       .hold_header_i           (hold_header),
       .header_accept_o         (header_accept),
       .view_active_o           (view_active),
@@ -290,6 +294,29 @@ module pmd_top
       .table_write_i      (table_write)
   );
 
+  // 2X2 BINNING
+  logic                             merge_valid;
+  logic                             merge_epoch;
+  logic signed [FLIGHT_DELTA_W-1:0] merge_delta;
+
+  pmd_binning #(
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t)
+  ) u_binning (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .in_valid_i   (window_valid),
+      .in_ready_o   (window_ready),
+      .in_data_i    (window_pixel),
+      .out_valid_o  (block_valid),
+      .out_ready_i  (block_ready),
+      .out_data_o   (block_pixel),
+      .params_i     (params),
+      .merge_valid_o(merge_valid),
+      .merge_epoch_o(merge_epoch),
+      .merge_delta_o(merge_delta)
+  );
+
   // LOG AND NORMALIZATION
   pmd_log_norm #(
       .CFG           (CFG),
@@ -300,9 +327,9 @@ module pmd_top
   ) u_log_norm (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .in_valid_i         (window_valid),
-      .in_ready_o         (window_ready),
-      .in_data_i          (window_pixel),
+      .in_valid_i         (block_valid),
+      .in_ready_o         (block_ready),
+      .in_data_i          (block_pixel),
       .out_valid_o        (line_valid),
       .out_ready_i        (line_ready),
       .out_data_o         (line_pixel),
@@ -445,6 +472,8 @@ module pmd_top
       .desc_count_i       (desc_count),
       .degree_i           (staged_params.degree),
       .pileup_i           (staged_params.modes[MODE_PILEUP]),
+      .binning_i          (staged_params.modes[MODE_BINNING]),
+      .active_binning_i   (params[active_epoch].modes[MODE_BINNING]),
       .quiesce_i          (quiesce),
       .active_select_i    (select[active_epoch]),
       .active_mask_i      (group_mask[active_epoch]),
@@ -495,6 +524,9 @@ module pmd_top
       .pixel_in_epoch_i        (raw_pixel.tag.epoch),
       .pixel_out_i             (pixel_done),
       .pixel_out_epoch_i       (pixel_done_epoch),
+      .pixel_merge_i           (merge_valid),
+      .pixel_merge_epoch_i     (merge_epoch),
+      .pixel_merge_delta_i     (merge_delta),
       .params_o                (params),
       .select_o                (select),
       .out_shift_o             (out_shift),
@@ -687,6 +719,143 @@ module pmd_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_input)
       |-> cycle_q - oldest_input <= u_distrib.ISSUE_WAIT_BOUND + PROGRESS_BOUND);
+
+  // IN-FLIGHT ACCOUNTING
+  // The counts of each epoch are split where the pixels are: handed to the count-rate
+  // corrector and not yet taken by the binning unit, taken and not yet in a formed beat, and
+  // beats past the binning unit before their output beat. A block absorbs its members that are
+  // pixels of the view, 1 - merge_delta of them, so the view sequencer's count is the sum.
+  logic raw_take;
+  logic window_take;
+  logic block_take;
+
+  assign raw_take    = raw_valid && raw_ready;
+  assign window_take = window_valid && window_ready;
+  assign block_take  = block_valid && block_ready;
+
+  merge_with_block :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      merge_valid == (block_take && block_pixel.binned))
+  else $error("merge without a block beat, or a block beat without a merge");
+
+  merge_of_block :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      merge_valid |-> merge_epoch == block_pixel.tag.epoch && merge_delta >= -3 && merge_delta <= 1)
+  else
+    $error(
+        "merge of epoch %0d by %0d for a block of epoch %0d",
+        merge_epoch,
+        merge_delta,
+        block_pixel.tag.epoch
+    );
+
+  for (genvar e = 0; e < 2; e++) begin : g_epoch_flight
+    int   front_q;  // pixels handed on, not yet at the binning unit
+    int   held_q;  // pixels taken by the binning unit, not yet in a formed beat
+    int   back_q;  // beats past the binning unit
+    int   absorbed;
+    logic window_binned;
+    logic owed_q;  // a binned view has all its pixels in the binning unit, and blocks to form
+
+    assign window_binned = params[e].modes[MODE_BINNING] && !window_pixel.tag.wide;
+
+    always_comb begin
+      absorbed = 0;
+      if (block_take && block_pixel.tag.epoch == 1'(e)) begin
+        absorbed = block_pixel.binned ? 1 - int'(merge_delta) : 1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        front_q <= 0;
+        held_q  <= 0;
+        back_q  <= 0;
+        owed_q  <= 1'b0;
+      end else begin
+        front_q <= front_q + int'(raw_take && raw_pixel.tag.epoch == 1'(e)) -
+            int'(window_take && window_pixel.tag.epoch == 1'(e));
+        held_q <= held_q + int'(window_take && window_pixel.tag.epoch == 1'(e)) - absorbed;
+        back_q <= back_q + int'(block_take && block_pixel.tag.epoch == 1'(e)) -
+            int'(pixel_done && pixel_done_epoch == 1'(e));
+        if (window_take && window_pixel.tag.epoch == 1'(e) && window_pixel.tag.view_last &&
+            window_binned) begin
+          owed_q <= 1'b1;
+        end else if (block_take && block_pixel.tag.epoch == 1'(e) && block_pixel.binned &&
+                     block_pixel.tag.view_last) begin
+          owed_q <= 1'b0;
+        end
+      end
+    end
+
+    in_flight_split :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        32'(u_view_seq.in_flight_q[e]) == front_q + held_q + back_q)
+    else
+      $error(
+          "epoch %0d in flight %0d, pixels %0d + %0d + beats %0d",
+          e,
+          u_view_seq.in_flight_q[e],
+          front_q,
+          held_q,
+          back_q
+      );
+
+    in_flight_parts_positive :
+    assert property (@(posedge clk_i) disable iff (!rst_n) front_q >= 0 && held_q >= 0 && back_q >= 0)
+    else $error("epoch %0d in-flight part below zero", e);
+
+    // Blocks still to form after the view's last pixel carry no count of their own, so the
+    // count must not reach zero before they leave, or a table copy that they read could be
+    // rewritten.
+    owed_blocks_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        owed_q |-> u_view_seq.in_flight_q[e] != '0)
+    else $error("epoch %0d owes blocks with nothing in flight", e);
+  end
+
+  // The beats of each view leaving the binning unit absorb exactly the pixels that the view
+  // brought in. The binning unit may take the next view's first pixels before the last blocks
+  // of a view leave, so the counts are kept a view apart.
+  int view_taken_q;  // pixels of the view entering the binning unit
+  int view_absorbed_q;  // pixels absorbed by the beats of the view leaving it
+  int view_absorbed;
+
+  int unsigned view_pixels_q[$];  // pixel counts of the views between the two ends
+
+  always_comb begin
+    view_absorbed = block_pixel.tag.view_first ? 0 : view_absorbed_q;
+    if (block_take) begin
+      view_absorbed = view_absorbed + (block_pixel.binned ? 1 - int'(merge_delta) : 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      view_taken_q    <= 0;
+      view_absorbed_q <= 0;
+      view_pixels_q.delete();
+    end else begin
+      if (window_take) begin
+        view_taken_q <= window_pixel.tag.view_last ? 0 : view_taken_q + 1;
+        if (window_pixel.tag.view_last) begin
+          view_pixels_q.push_back(view_taken_q + 1);
+        end
+      end
+      if (block_take) begin
+        view_absorbed_q <= view_absorbed;
+        if (block_pixel.tag.view_last && view_pixels_q.size() != 0) begin
+          void'(view_pixels_q.pop_front());
+        end
+      end
+    end
+  end
+
+  view_pixels_absorbed :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      block_take && block_pixel.tag.view_last |->
+      view_pixels_q.size() != 0 && view_absorbed == int'(view_pixels_q[0]))
+  else $error("view left with %0d pixels absorbed", view_absorbed);
 
   // TABLE OWNERSHIP
   function automatic logic select_of(pmd_select_t selects, pmd_table_e table_id);
