@@ -1,0 +1,526 @@
+// Formal harness: block order, block count, members, in-flight count and progress of the binning unit.
+module pmd_binning_flow_formal
+  import pmd_pkg::*;
+#(
+    parameter pmd_cfg_t    CFG            = PMD_CFG_DEFAULT,
+    parameter int unsigned STALL_MAX      = 3,
+    parameter int unsigned WAIT_BASE      = ((CFG.ROW_MAX >> 1) + 1) << 1,
+    parameter int unsigned WAIT_STALLS    = (CFG.ROW_MAX >> 1) + 1,
+    parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
+    parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
+    parameter logic [2:0]  CHECKS         = 3'b111  // progress, members and order
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // free choices of the environment
+    input logic                             in_valid_i,
+    input logic                             in_view_last_i,
+    input logic                             in_row_end_i,     // rows of a wide view
+    input logic [column_width(CFG):0]       in_row_pixels_i,  // sampled at view_first
+    input logic                             in_epoch_i,
+    input logic                             in_wide_i,
+    input logic [FLAG_W-1:0]                in_flags_i,
+    input logic                             in_bad_i,
+    input logic                             out_ready_i,
+    input logic [1:0]                       binning_i,        // MODES.BINNING of each epoch
+    input logic                             watch_view_i,
+    input logic                             watch_pixel_i,
+    input logic                             watch_beat_i,
+    input logic [pixel_width(CFG):0]        watch_offset_i
+);
+
+  // SIZES AND PAYLOADS
+  `include "pmd_payload.svh"
+
+  localparam int unsigned ROW_MAX = CFG.ROW_MAX;
+  localparam int unsigned PAIRS = ROW_MAX >> 1;
+  localparam int unsigned COLUMN_W = column_width(CFG);
+  localparam int unsigned WIDTH_W = COLUMN_W + 1;
+  localparam int unsigned COUNT_W = PIX_W + 1;  // pixels or blocks of one view
+  localparam int unsigned ORDER_W = 6;  // beats due and not yet left stay far below 2^ORDER_W
+  localparam int unsigned VIEWS_W = 3;
+  localparam int unsigned FLIGHT_W = 7;
+  localparam int unsigned AGE_W = 7;
+  localparam int unsigned RUN_W = 4;
+
+  // RESET
+  // The solver takes this initial value as the first state, to hold reset in step 0 only.
+  /* verilator lint_off PROCASSINIT */
+  logic started_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // PARAMETERS
+  // The unit reads only the binning bit of each epoch.
+  pmd_params_t [1:0] params;
+
+  always_comb begin
+    params = '0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      params[e].modes[MODE_BINNING] = binning_i[e];
+    end
+  end
+
+  // INPUT STREAM
+  // The harness numbers the pixels of a view, keeps its frame position and draws the view's row
+  // width, epoch and wide bit with its first pixel. Data words stay 0, because no property
+  // below reads them.
+  logic [PIX_W-1:0]    index_q;
+  logic [COLUMN_W-1:0] column_q;
+  logic [PIX_W-1:0]    row_q;
+  logic [WIDTH_W-1:0]  row_pixels_q;
+  logic                epoch_q;
+  logic                wide_q;
+  logic [COUNT_W-1:0]  closed_q;  // blocks closed by the view's pixels so far
+  logic [COUNT_W-1:0]  blocks_q;  // BW for every block row that the view has started
+  logic                view_first;
+  logic [WIDTH_W-1:0]  row_pixels;
+  logic [COLUMN_W-1:0] column;
+  logic [PIX_W-1:0]    row;
+  logic                epoch;
+  logic                wide;
+  logic                row_end;
+  logic [COUNT_W-1:0]  closed;
+  logic [COUNT_W-1:0]  blocks;
+  window_pixel_t       in_pixel;
+
+  assign view_first = index_q == '0;
+  assign row_pixels = view_first ? in_row_pixels_i : row_pixels_q;
+  assign column     = view_first ? '0 : column_q;
+  assign row        = view_first ? '0 : row_q;
+  assign epoch      = view_first ? in_epoch_i : epoch_q;
+  assign wide       = view_first ? in_wide_i : wide_q;
+  assign closed     = view_first ? '0 : closed_q;
+  assign blocks     = view_first ? '0 : blocks_q;
+  assign row_end    = in_view_last_i ||
+      (wide ? in_row_end_i : WIDTH_W'(column) == row_pixels - 1'b1);
+
+  always_comb begin
+    in_pixel                = '0;
+    in_pixel.tag.index      = index_q;
+    in_pixel.tag.row_end    = row_end;
+    in_pixel.tag.view_first = view_first;
+    in_pixel.tag.view_last  = in_view_last_i;
+    in_pixel.tag.epoch      = epoch;
+    in_pixel.tag.wide       = wide;
+    in_pixel.tag.bad        = in_bad_i;
+    in_pixel.tag.flags      = in_flags_i;
+    in_pixel.row_pixels     = row_pixels;
+    in_pixel.members        = MEMBER_W'(1);
+  end
+
+  // DESIGN UNDER PROOF
+  logic                             in_ready;
+  logic                             out_valid;
+  window_pixel_t                    out_pixel;
+  logic                             merge_valid;
+  logic                             merge_epoch;
+  logic signed [FLIGHT_DELTA_W-1:0] merge_delta;
+
+  pmd_binning #(
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t)
+  ) u_binning (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (in_valid_i),
+      .in_ready_o   (in_ready),
+      .in_data_i    (in_pixel),
+      .out_valid_o  (out_valid),
+      .out_ready_i  (out_ready_i),
+      .out_data_o   (out_pixel),
+      .params_i     (params),
+      .merge_valid_o(merge_valid),
+      .merge_epoch_o(merge_epoch),
+      .merge_delta_o(merge_delta)
+  );
+
+  // HANDSHAKES
+  logic             in_taken;
+  logic             out_taken;
+  logic             in_waiting;
+  logic             out_stalled;
+  logic             in_waiting_q;
+  window_pixel_t    in_pixel_q;
+  logic [RUN_W-1:0] stall_run_q;
+  logic [AGE_W-1:0] wait_run_q;
+
+  assign in_taken    = in_valid_i && in_ready;
+  assign out_taken   = out_valid && out_ready_i;
+  assign in_waiting  = in_valid_i && !in_ready;
+  assign out_stalled = out_valid && !out_ready_i;
+
+  // BLOCKS DUE
+  // A binned pixel in an odd row closes the block of its column pair at an odd column or at its
+  // row end, and the view's last pixel makes every block of the view that is still open due. An
+  // unbinned pixel is due at its own handshake.
+  logic                in_binned;
+  logic [COLUMN_W-1:0] frame_pairs;  // BW of the input view
+  logic [COUNT_W-1:0]  frame_blocks;  // BW * BH once the pixel has entered, if it is the last
+  logic                in_closes;
+  logic [COUNT_W-1:0]  new_due;
+
+  assign in_binned    = binning_i[epoch] && !wide;
+  assign frame_pairs  = COLUMN_W'((row_pixels + 1'b1) >> 1);
+  assign frame_blocks = blocks + ((column == '0 && !row[0]) ? COUNT_W'(frame_pairs) : '0);
+  assign in_closes    = row[0] && (column[0] || row_end);
+
+  always_comb begin
+    new_due = '0;
+    if (in_taken) begin
+      if (!in_binned) begin
+        new_due = COUNT_W'(1);
+      end else if (in_view_last_i) begin
+        new_due = frame_blocks - closed;
+      end else if (in_closes) begin
+        new_due = COUNT_W'(1);
+      end
+    end
+  end
+
+  // COUNTS
+  logic [ORDER_W-1:0]              due_q;  // beats due, modulo 2^ORDER_W
+  logic [ORDER_W-1:0]              out_order_q;  // beats taken, modulo 2^ORDER_W
+  logic [ORDER_W-1:0]              outstanding;
+  logic [VIEWS_W-1:0]              views_q;  // views entered and not yet ended at the output
+  logic [1:0][FLIGHT_W-1:0]        flight_q;  // per epoch
+  logic [1:0][FLIGHT_W-1:0]        flight;
+  logic [1:0]                      epoch_open_q;
+  logic [1:0]                      binning_q;
+  logic                            out_view_end;
+
+  assign outstanding  = due_q - out_order_q;
+  assign out_view_end = out_taken && out_pixel.tag.view_last;
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      flight[e] = flight_q[e];
+      if (in_taken && epoch == 1'(e)) begin
+        flight[e] = flight[e] + 1'b1;
+      end
+      if (merge_valid && merge_epoch == 1'(e)) begin
+        flight[e] = flight[e] + FLIGHT_W'(merge_delta);
+      end
+      if (out_taken && out_pixel.tag.epoch == 1'(e)) begin
+        flight[e] = flight[e] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q      <= '0;
+      column_q     <= '0;
+      row_q        <= '0;
+      row_pixels_q <= '0;
+      epoch_q      <= 1'b0;
+      wide_q       <= 1'b0;
+      closed_q     <= '0;
+      blocks_q     <= '0;
+      in_waiting_q <= 1'b0;
+      in_pixel_q   <= '0;
+      stall_run_q  <= '0;
+      wait_run_q   <= '0;
+      due_q        <= '0;
+      out_order_q  <= '0;
+      views_q      <= '0;
+      flight_q     <= '0;
+      epoch_open_q <= '0;
+    end else begin
+      if (in_taken) begin
+        index_q  <= in_view_last_i ? '0 : index_q + 1'b1;
+        column_q <= row_end ? '0 : column + 1'b1;
+        row_q    <= in_view_last_i ? '0 : row_end ? row + 1'b1 : row;
+        closed_q <= closed + COUNT_W'(in_binned && in_closes);
+        blocks_q <= frame_blocks;
+        if (view_first) begin
+          row_pixels_q <= in_row_pixels_i;
+          epoch_q      <= in_epoch_i;
+          wide_q       <= in_wide_i;
+        end
+        epoch_open_q[epoch] <= !in_view_last_i;
+      end
+      in_waiting_q <= in_waiting;
+      in_pixel_q   <= in_pixel;
+      stall_run_q  <= out_stalled ? stall_run_q + 1'b1 : '0;
+      wait_run_q   <= in_waiting ? wait_run_q + 1'b1 : '0;
+      due_q        <= due_q + ORDER_W'(new_due);
+      if (out_taken) begin
+        out_order_q <= out_order_q + 1'b1;
+      end
+      views_q  <= views_q + VIEWS_W'(in_taken && view_first) - VIEWS_W'(out_view_end);
+      flight_q <= flight;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    binning_q <= binning_i;
+  end
+
+  // ENVIRONMENT
+  // The binning mode of an epoch holds while a view of that epoch is open or waits at the input
+  // and while a pixel or block of that epoch is in flight, so it changes only between views.
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+      if (in_waiting_q) begin
+        assume (in_valid_i && in_pixel == in_pixel_q);
+      end
+      if (out_stalled) begin
+        assume (32'(stall_run_q) < STALL_MAX);
+      end
+      if (view_first && !in_wide_i) begin
+        assume (in_row_pixels_i != '0 && 32'(in_row_pixels_i) <= ROW_MAX);
+      end
+      if (32'(index_q) == CFG.PIXELS_MAX - 1) begin
+        assume (in_view_last_i);
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (epoch_open_q[e] || flight_q[e] != '0 || (in_waiting_q && in_pixel_q.tag.epoch == 1'(e)))
+        begin
+          assume (binning_i[e] == binning_q[e]);
+        end
+      end
+    end
+  end
+
+  // WATCHED VIEW
+  // The harness follows one view from its first pixel to its last beat. Its beats are those
+  // that leave once every view before it has ended at the output.
+  logic                watching_q;
+  logic [VIEWS_W-1:0]  ahead_q;  // views before it still to end at the output
+  logic                watched_epoch_q;
+  logic                watched_binned_q;
+  logic [WIDTH_W-1:0]  watched_width_q;
+  logic [COLUMN_W-1:0] watched_pairs_q;  // BW
+  logic [COUNT_W-1:0]  watched_pixels_q;  // pixels entered so far, PPV once ended
+  logic                watched_ended_q;  // its last pixel has entered
+  logic [COUNT_W-1:0]  watched_blocks_q;  // BW * BH, once ended
+  logic [FLIGHT_W-1:0] later_q;  // pixels of its epoch taken after its last pixel
+  logic [COUNT_W-1:0]  expect_q;  // index of its next beat
+  logic [COUNT_W:0]    block_base_q;  // position of the first member of the next block, if binned
+  logic [COLUMN_W-1:0] block_column_q;
+  logic [COUNT_W-1:0]  entered_sum_q;
+  logic                pixel_watching_q;
+  tag_t                pixel_q;
+  logic                watch_start;
+  logic                watched_out;
+  logic                watched_last_out;
+  logic [MEMBER_W-1:0] entered;
+  logic [MEMBER_W-1:0] entered_expected;
+  logic [FLIGHT_W-1:0] later;
+
+  assign watch_start = !watching_q && in_taken && view_first && watch_view_i;
+  assign watched_out = watching_q && ahead_q == '0 && out_taken;
+  assign watched_last_out = watched_out && out_pixel.tag.view_last;
+  assign entered = MEMBER_W'(1) - MEMBER_W'(merge_delta);
+  assign later = later_q + FLIGHT_W'(in_taken && epoch == watched_epoch_q && watched_ended_q);
+
+  // Members of a block that are pixels of the view: in the frame's columns and, once the view
+  // has ended, before its last pixel.
+  always_comb begin
+    logic [COUNT_W+1:0] position;
+    logic [WIDTH_W:0]   member_column;
+    entered_expected = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        member_column = (WIDTH_W + 1)'({block_column_q, 1'(j)});
+        position = (COUNT_W + 2)'(block_base_q) + (COUNT_W + 2)'(member_column) +
+            ((i == 1) ? (COUNT_W + 2)'(watched_width_q) : '0);
+        if (member_column < (WIDTH_W + 1)'(watched_width_q) &&
+            (!watched_ended_q || position < (COUNT_W + 2)'(watched_pixels_q))) begin
+          entered_expected = entered_expected + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watching_q       <= 1'b0;
+      ahead_q          <= '0;
+      watched_epoch_q  <= 1'b0;
+      watched_binned_q <= 1'b0;
+      watched_width_q  <= '0;
+      watched_pairs_q  <= '0;
+      watched_pixels_q <= '0;
+      watched_ended_q  <= 1'b0;
+      watched_blocks_q <= '0;
+      later_q          <= '0;
+      expect_q         <= '0;
+      block_base_q     <= '0;
+      block_column_q   <= '0;
+      entered_sum_q    <= '0;
+      pixel_watching_q <= 1'b0;
+      pixel_q          <= '0;
+    end else if (watch_start) begin
+      watching_q       <= 1'b1;
+      ahead_q          <= views_q - VIEWS_W'(out_view_end);
+      watched_epoch_q  <= in_epoch_i;
+      watched_binned_q <= in_binned;
+      watched_width_q  <= in_row_pixels_i;
+      watched_pairs_q  <= frame_pairs;
+      watched_pixels_q <= COUNT_W'(1);
+      watched_ended_q  <= in_view_last_i;
+      watched_blocks_q <= frame_blocks;
+      later_q          <= '0;
+      expect_q         <= '0;
+      block_base_q     <= '0;
+      block_column_q   <= '0;
+      entered_sum_q    <= '0;
+      pixel_watching_q <= watch_pixel_i;
+      pixel_q          <= in_pixel.tag;
+    end else if (watching_q) begin
+      if (in_taken && !watched_ended_q) begin
+        watched_pixels_q <= watched_pixels_q + 1'b1;
+        watched_ended_q  <= in_view_last_i;
+        watched_blocks_q <= frame_blocks;
+        if (!pixel_watching_q && watch_pixel_i) begin
+          pixel_watching_q <= 1'b1;
+          pixel_q          <= in_pixel.tag;
+        end
+      end
+      later_q <= later;
+      if (out_view_end && ahead_q != '0) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+      if (watched_out) begin
+        expect_q      <= expect_q + 1'b1;
+        entered_sum_q <= entered_sum_q + COUNT_W'(entered);
+        if (WIDTH_W'(block_column_q) + 1'b1 == WIDTH_W'(watched_pairs_q)) begin
+          block_column_q <= '0;
+          block_base_q   <= block_base_q + (COUNT_W + 1)'({watched_width_q, 1'b0});
+        end else begin
+          block_column_q <= block_column_q + 1'b1;
+        end
+      end
+      if (watched_last_out) begin
+        watching_q <= 1'b0;
+      end
+    end
+  end
+
+  // WATCHED BEAT
+  // One beat is followed from the cycle in which it becomes due, counted in output order.
+  logic               beat_watching_q;
+  logic [ORDER_W-1:0] beat_order_q;
+  logic [AGE_W-1:0]   age_q;
+  logic               beat_start;
+  logic               beat_out;
+
+  assign beat_start = !beat_watching_q && new_due != '0 && watch_beat_i;
+  assign beat_out   = beat_watching_q && out_taken && out_order_q == beat_order_q;
+
+  always_comb begin
+    if (started_q && rst_ni && beat_start) begin
+      assume (watch_offset_i < new_due);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_watching_q <= 1'b0;
+      beat_order_q    <= '0;
+      age_q           <= '0;
+    end else if (beat_start) begin
+      beat_watching_q <= 1'b1;
+      beat_order_q    <= due_q + ORDER_W'(watch_offset_i);
+      age_q           <= '0;
+    end else if (beat_watching_q) begin
+      age_q <= age_q + 1'b1;
+      if (beat_out) begin
+        beat_watching_q <= 1'b0;
+      end
+    end
+  end
+
+  // BOUNDS
+  localparam logic [AGE_W-1:0] WAIT_BOUND = AGE_W'(WAIT_BASE + times(WAIT_STALLS, STALL_MAX));
+  localparam logic [AGE_W-1:0] LATENCY_BOUND =
+      AGE_W'(LATENCY_BASE + times(LATENCY_STALLS, STALL_MAX));
+
+  // PROPERTIES
+  always_comb begin
+    if (started_q && rst_ni) begin
+      if (CHECKS[0]) begin
+        // beats leave only once due, and never more than were due
+        if (out_taken) begin
+          assert (outstanding != '0);
+        end
+        assert (!outstanding[ORDER_W-1]);
+        assert (out_taken || !merge_valid);
+      end
+
+      if (CHECKS[1]) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          assert (!flight_q[e][FLIGHT_W-1]);
+        end
+        if (watched_out && watched_binned_q) begin
+          assert (entered == entered_expected);
+        end
+        if (watched_last_out) begin
+          if (watched_binned_q) begin
+            assert (entered_sum_q + COUNT_W'(entered) == watched_pixels_q);
+          end
+          assert (flight[watched_epoch_q] == later);
+        end
+      end
+
+      if (CHECKS[0]) begin
+
+        // beats of the watched view
+        if (watched_out) begin
+          assert (out_pixel.tag.epoch == watched_epoch_q);
+          assert (out_pixel.binned == watched_binned_q);
+          assert (merge_valid == watched_binned_q);
+          assert (COUNT_W'(out_pixel.tag.index) == expect_q);
+          assert (out_pixel.tag.view_first == (expect_q == '0));
+          if (watched_binned_q) begin
+            assert (out_pixel.tag.row_end ==
+                    (WIDTH_W'(block_column_q) + 1'b1 == WIDTH_W'(watched_pairs_q)));
+            assert (out_pixel.tag.view_last ==
+                    (watched_ended_q && expect_q + 1'b1 == watched_blocks_q));
+          end else begin
+            assert (out_pixel.tag.view_last ==
+                    (watched_ended_q && expect_q + 1'b1 == watched_pixels_q));
+            if (pixel_watching_q && out_pixel.tag.index == pixel_q.index) begin
+              assert (out_pixel.tag.row_end == pixel_q.row_end);
+              assert (out_pixel.tag.view_last == pixel_q.view_last);
+              assert (out_pixel.tag.wide == pixel_q.wide);
+              assert (out_pixel.tag.bad == pixel_q.bad);
+              assert (out_pixel.tag.flags == pixel_q.flags);
+            end
+          end
+        end
+      end
+
+      if (CHECKS[2]) begin
+        if (in_waiting) begin
+          assert (wait_run_q < WAIT_BOUND);
+        end
+        if (beat_watching_q) begin
+          assert (age_q < LATENCY_BOUND);
+        end
+      end
+    end
+  end
+
+  // REACHED CASES
+  always_comb begin
+    if (started_q && rst_ni) begin
+      cover (watched_last_out && watched_binned_q && watched_width_q == WIDTH_W'(3) &&
+             watched_pixels_q == COUNT_W'(7));
+      cover (watched_last_out && watched_binned_q && watched_pixels_q == COUNT_W'(ROW_MAX * 2 + 1) &&
+             watched_width_q == WIDTH_W'(ROW_MAX - 1) && views_q == VIEWS_W'(2));
+      cover (in_waiting && wait_run_q == WAIT_BOUND - 1'b1);
+      cover (beat_out && age_q == LATENCY_BOUND - 1'b1);
+    end
+  end
+
+endmodule
