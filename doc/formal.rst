@@ -209,6 +209,36 @@ of one job side by side.
      - PIXELS_MAX 256 at BINS 2 and 4, and the default build, R = 3
      - abc pdr, unbounded
      - 9 to 11
+   * - ``binning`` (wait)
+     - pmd_binning
+     - with the output stalled at most R cycles in a row and the binning mode of each view free,
+       an input pixel waits at most (ROW_MAX / 2 + 1) x (R + 2) cycles for its handshake, 15 at
+       R = 3
+     - ROW_MAX 4, BINS 2, PIXELS_MAX 8, R = 3
+     - abc pdr, unbounded
+     - @WAIT@
+   * - ``binning`` (order, members, latency)
+     - pmd_binning
+     - the beats of every view leave after those of the view before, with the view's epoch and
+       binned bit, indices from 0 and the view's last beat at index BW x BH - 1 (binned) or
+       PPV - 1 (unbinned); a block is at a row end exactly when C = BW - 1; an unbinned pixel
+       leaves with its own tag; no beat leaves before it is due; the members that entered a
+       block are the positions of the block inside the frame and the view, they add up to PPV,
+       and the harness's in-flight count of the epoch is never negative and, when the view's
+       last beat leaves, equals the pixels of that epoch taken since the view's last pixel; a
+       beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is due, 23
+       at R = 3
+     - as ``binning`` (wait)
+     - abc bmc3, bounded, depth @DEPTH@
+     - @BMC@
+   * - ``binning`` (cover)
+     - as above
+     - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
+       W = 1 and PPV = 5 leaves with the next view already inside, and the in-flight count of a
+       binned view's epoch is zero while a block of the view is still to leave
+     - as above
+     - smtbmc cover, depth @CDEPTH@
+     - @COVER@
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -258,6 +288,18 @@ up the stall allowance, an output handshake moves every pixel behind it up one p
 cycle without an output pixel always issues, writes or lands a step. The proof then needs only
 that the potential fits within the bound when the wait starts or the pixel becomes due.
 
+The binning harness follows one view, chosen freely at its first pixel, from its input to its
+last beat. It counts the views that entered before it and have not yet ended at the output, so
+the beats of the watched view are those that leave once that count is zero. For each of them it
+keeps the index it expects, the block column and the frame position of the block's first
+member, and from these the members that lie inside the frame and before the view's last pixel.
+The harness also counts the beats that are due, independently of the unit: an unbinned pixel at
+its handshake, a block at the handshake of the pixel in an odd row that closes its column pair,
+and every block still open at the handshake of the view's last pixel. The latency task follows
+one due beat, chosen freely among those that become due in a cycle, by its place in output
+order. Its in-flight count per epoch adds one for every pixel taken, the unit's merge delta and
+minus one for every beat out.
+
 The ``table_copy`` proof compares two builds of one harness that holds the four units on the
 table write bus, one that passes every copy bit on and one that clears the copy bit of a write to
 a table without copies. After elaboration each build has every register and every word of the
@@ -304,6 +346,14 @@ the specification places on the environment or that the register file enforces.
   stalled for at most R = 3 or R = 7 cycles in a row. A pixel with charge sharing is due at the
   handshake of pixel p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and
   any other pixel at its own handshake.
+* The ``binning`` proofs hold reset only in the first cycle and draw every view's ROW_PIXELS
+  (1 to ROW_MAX), epoch and wide bit with its first pixel, and its length (1 to PIXELS_MAX) with
+  its last. Row ends follow from ROW_PIXELS and are set on the view's last pixel, and a wide
+  view's row ends are free. The BINNING bit of an epoch holds while a view of that epoch is open
+  or waits at the input and while the harness's in-flight count of the epoch is not zero, and is
+  free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. The
+  input holds a pixel until the handshake, and the output may be stalled for at most R = 3
+  cycles in a row.
 * The ``ingress_progress`` proof holds reset only in the first cycle. A beat is held with its
   TUSER and data until the handshake, as AXI4-Stream requires, and the rate corrector and the
   packer each stall a valid output for at most R = 3 cycles in a row. Admit, the header hold,
@@ -386,6 +436,22 @@ Limits
   in simulation against the longest output stall seen so far, with bounds written for every
   build. They are looser than the proved values at BINS 2 and were only checked by the test
   runs.
+* Only the input wait of the binning unit is proved unbounded. The order, members and latency
+  tasks are bounded, at depths of 11, 9 and 34 cycles from reset, which hold short views only.
+  The worked example of the specification (W = 3, PPV = 7) ends at step 11 of the cover task, so
+  the members task does not reach its last beat. Under pdr the order properties, the members
+  properties and the latency bound ran for 10, 7 and 10 minutes without an answer, at
+  PIXELS_MAX 8 and 16, and no helper invariants for k-induction were written.
+* The binning proofs run at ROW_MAX 4 and PIXELS_MAX 8 only. The pair of the neighbour unit and
+  the binning unit is not proved. The block flags (PADDED, REPLACED, SATURATED, STARVED and the
+  bad bit), the good-member count and the sums are not part of the proofs.
+* The input wait bound of ``binning`` is loose. A bound of 6 cycles at R = 3 fails, 11 cycles
+  passes, and 5 to 10 cycles were not tried to an answer.
+* The harness's in-flight count of a binned view's epoch can reach zero while a block of the
+  view formed only from positions past the view is still to leave the binning unit (reached by
+  the cover task: W = 3 and a view of one pixel, whose block 1 leaves after block 0 has taken
+  the count to zero). The block adds one only when it is formed, so at that cycle the count of
+  the whole block rests on the beats downstream of the unit.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
 * The refused list is proved for every error code. With the sequencer in the loop, the first

@@ -8,7 +8,7 @@ module pmd_binning_flow_formal
     parameter int unsigned WAIT_STALLS    = (CFG.ROW_MAX >> 1) + 1,
     parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
     parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
-    parameter logic [2:0]  CHECKS         = 3'b111  // progress, members and order
+    parameter logic [3:0]  CHECKS         = 4'b1111  // latency, input wait, members and order
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -500,10 +500,10 @@ module pmd_binning_flow_formal
         end
       end
 
-      if (CHECKS[2]) begin
-        if (in_waiting) begin
-          assert (wait_run_q < WAIT_BOUND);
-        end
+      if (CHECKS[2] && in_waiting) begin
+        assert (wait_run_q < WAIT_BOUND);
+      end
+      if (CHECKS[3]) begin
         if (beat_watching_q) begin
           assert (age_q < LATENCY_BOUND);
         end
@@ -516,10 +516,9 @@ module pmd_binning_flow_formal
     if (started_q && rst_ni) begin
       cover (watched_last_out && watched_binned_q && watched_width_q == WIDTH_W'(3) &&
              watched_pixels_q == COUNT_W'(7));
-      cover (watched_last_out && watched_binned_q && watched_pixels_q == COUNT_W'(ROW_MAX * 2 + 1) &&
-             watched_width_q == WIDTH_W'(ROW_MAX - 1) && views_q == VIEWS_W'(2));
-      cover (in_waiting && wait_run_q == WAIT_BOUND - 1'b1);
-      cover (beat_out && age_q == LATENCY_BOUND - 1'b1);
+      cover (watched_last_out && watched_binned_q && watched_width_q == WIDTH_W'(1) &&
+             watched_pixels_q == COUNT_W'(5) && views_q == VIEWS_W'(2));
+      cover (watching_q && watched_binned_q && watched_ended_q && flight_q[watched_epoch_q] == '0);
     end
   end
 
