@@ -211,12 +211,12 @@ of one job side by side.
      - 9 to 11
    * - ``binning`` (wait)
      - pmd_binning
-     - with the output stalled at most R cycles in a row and the binning mode of each view free,
-       an input pixel waits at most (ROW_MAX / 2 + 1) x (R + 2) cycles for its handshake, 15 at
-       R = 3
+     - with the output stalled at most R cycles in a row and the binning mode changing between
+       views, an input pixel waits at most (ROW_MAX / 2 + 1) x (R + 2) cycles for its
+       handshake, 15 at R = 3
      - ROW_MAX 4, BINS 2, PIXELS_MAX 8, R = 3
      - abc pdr, unbounded
-     - @WAIT@
+     - 6
    * - ``binning`` (order, members, latency)
      - pmd_binning
      - the beats of every view leave after those of the view before, with the view's epoch and
@@ -229,16 +229,16 @@ of one job side by side.
        beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is due, 23
        at R = 3
      - as ``binning`` (wait)
-     - abc bmc3, bounded, depth @DEPTH@
-     - @BMC@
+     - abc bmc3, bounded, depth 11 (order), 9 (members) and 34 (latency)
+     - 110, 26 and 44
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
        W = 1 and PPV = 5 leaves with the next view already inside, and the in-flight count of a
        binned view's epoch is zero while a block of the view is still to leave
      - as above
-     - smtbmc cover, depth @CDEPTH@
-     - @COVER@
+     - smtbmc cover, depth 30
+     - 7
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -276,6 +276,9 @@ time on one core of the same machine, as were the ``table_copy_wide`` tasks. The
 because their 471 s of one core would lengthen CI on two cores, and the mutant row that they
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
+
+The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own five jobs
+(``make formal-binning.order`` and the other four), 111 s in all.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number

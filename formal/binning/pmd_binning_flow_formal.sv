@@ -34,7 +34,6 @@ module pmd_binning_flow_formal
   `include "pmd_payload.svh"
 
   localparam int unsigned ROW_MAX = CFG.ROW_MAX;
-  localparam int unsigned PAIRS = ROW_MAX >> 1;
   localparam int unsigned COLUMN_W = column_width(CFG);
   localparam int unsigned WIDTH_W = COLUMN_W + 1;
   localparam int unsigned COUNT_W = PIX_W + 1;  // pixels or blocks of one view
