@@ -209,15 +209,15 @@ of one job side by side.
      - PIXELS_MAX 256 at BINS 2 and 4, and the default build, R = 3
      - abc pdr, unbounded
      - 9 to 11
-   * - ``binning`` (wait)
+   * - ``binning`` (wait, wait_row8)
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
        views, an input pixel waits at most (ROW_MAX / 2 + 1) x (R + 2) cycles for its
-       handshake, 15 at R = 3
-     - ROW_MAX 4, BINS 2, PIXELS_MAX 8, R = 3
+       handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
+     - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
-     - 6
-   * - ``binning`` (order, members, latency)
+     - 8 and 22
+   * - ``binning`` (order, members, latency, latency_row8)
      - pmd_binning
      - the beats of every view leave after those of the view before, with the view's epoch and
        binned bit, indices from 0 and the view's last beat at index BW x BH - 1 (binned) or
@@ -227,10 +227,10 @@ of one job side by side.
        and the harness's in-flight count of the epoch is never negative and, when the view's
        last beat leaves, equals the pixels of that epoch taken since the view's last pixel; a
        beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is due, 23
-       at R = 3
-     - as ``binning`` (wait)
-     - abc bmc3, bounded, depth 11 (order), 9 (members) and 34 (latency)
-     - 110, 26 and 44
+       at ROW_MAX 4 and 31 at ROW_MAX 8
+     - as ``binning`` (wait), ROW_MAX 8 for ``latency_row8`` only
+     - abc bmc3, bounded, depth 11 (order), 9 (members), 34 (latency) and 40 (latency_row8)
+     - 138, 35, 55 and 17
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
@@ -238,7 +238,7 @@ of one job side by side.
        binned view's epoch is zero while a block of the view is still to leave
      - as above
      - smtbmc cover, depth 30
-     - 7
+     - 9
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -277,8 +277,9 @@ because their 471 s of one core would lengthen CI on two cores, and the mutant r
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
-The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own five jobs
-(``make formal-binning.order`` and the other four), 111 s in all.
+The ``binning`` tasks were added later. Their ROW_MAX 4 tasks were timed in one ``make -j3`` run
+of their own five jobs (``make formal-binning.order`` and the other four), 140 s in all, and the
+two ROW_MAX 8 tasks in a second run of their own, 23 s.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -440,16 +441,18 @@ Limits
   build. They are looser than the proved values at BINS 2 and were only checked by the test
   runs.
 * Only the input wait of the binning unit is proved unbounded. The order, members and latency
-  tasks are bounded, at depths of 11, 9 and 34 cycles from reset, which hold short views only.
-  The worked example of the specification (W = 3, PPV = 7) ends at step 11 of the cover task, so
-  the members task does not reach its last beat. Under pdr the order properties, the members
-  properties and the latency bound ran for 10, 7 and 10 minutes without an answer, at
-  PIXELS_MAX 8 and 16, and no helper invariants for k-induction were written.
-* The binning proofs run at ROW_MAX 4 and PIXELS_MAX 8 only. The pair of the neighbour unit and
-  the binning unit is not proved. The block flags (PADDED, REPLACED, SATURATED, STARVED and the
+  tasks are bounded, at depths of 11, 9 and 34 (40 at ROW_MAX 8) cycles from reset, which hold
+  short views only. The worked example of the specification (W = 3, PPV = 7) ends at step 11 of
+  the cover task, so the members task does not reach its last beat. Under pdr each of the three
+  ran for 7 to 15 minutes at PIXELS_MAX 8 and 16 without an answer. In that time pdr proved 9 of
+  the 16 order assertions (among them the epoch, the binned bit and the unbinned pixel's tag),
+  none of the members assertions and not the latency bound. No helper invariants for
+  k-induction were written.
+* The order and members tasks run at ROW_MAX 4 and PIXELS_MAX 8 only. The pair of the
+  neighbour unit and the binning unit is not proved. The block flags (PADDED, REPLACED, SATURATED, STARVED and the
   bad bit), the good-member count and the sums are not part of the proofs.
-* The input wait bound of ``binning`` is loose. A bound of 6 cycles at R = 3 fails, 11 cycles
-  passes, and 5 to 10 cycles were not tried to an answer.
+* The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
+  fails and one of 11 cycles passes, and 7 to 10 were not tried.
 * The harness's in-flight count of a binned view's epoch can reach zero while a block of the
   view formed only from positions past the view is still to leave the binning unit (reached by
   the cover task: W = 3 and a view of one pixel, whose block 1 leaves after block 0 has taken
