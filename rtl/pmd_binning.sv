@@ -34,9 +34,9 @@ module pmd_binning
   localparam int unsigned PAIR_COUNT_W = CORR_W + 1;  // sum of two counts
   localparam int unsigned PAIR_DIFF_W = DIFF_W - 1;  // sum of two differences
   localparam int unsigned PAIR_MEMBER_W = 2;  // members of a pair, 0 to 2
-  localparam int unsigned PLACES = 3;  // beats in the sum stage, the skid and the output
+  localparam int unsigned PLACES = 4;  // beats from the sum stage to the output register
   localparam int unsigned SKID_DEPTH = PLACES - 1;
-  localparam int unsigned PLACE_W = 2;
+  localparam int unsigned PLACE_W = 3;
 
   typedef enum logic {
     STATE_TAKE  = 1'b0,  // input pixels
@@ -112,7 +112,6 @@ module pmd_binning
   logic                in_pair_end;
   logic                in_closes;  // the pixel closes a block, if its view is binned
   logic                in_block;
-  logic                in_read;
   logic                in_write;
   logic                in_flush;
 
@@ -126,7 +125,6 @@ module pmd_binning
   assign in_pair_end = in_column_odd || in_data_i.tag.row_end;
   assign in_closes = in_row_odd && in_pair_end;
   assign in_block = in_binned && in_closes;
-  assign in_read = in_binned && in_row_odd && !in_column_odd;
   assign in_write = in_binned && !in_row_odd && in_pair_end;
   assign in_flush = in_binned && in_data_i.tag.view_last && !(in_row_odd && in_pair == in_pair_last);
 
@@ -162,13 +160,14 @@ module pmd_binning
   end
 
   // ISSUE
-  // A block or an unbinned pixel issues only while a place is free among the sum stage, the skid
-  // and the output register, counted from registers alone. An unbinned pixel also waits for the
-  // sum stage to drain, because it lands in the same cycle as its handshake. The data is not
+  // A block or an unbinned pixel issues only while a place is free among the sum and block
+  // stages, the skid and the output register, counted from registers alone. An unbinned pixel
+  // also waits for both stages to drain, because it lands in the cycle of its handshake. The data is not
   // looked at without a valid pixel, since the output register before the unit has no reset.
   logic                 issue_valid_q;
+  logic                 block_valid_q;
   logic   [PLACE_W-1:0] stored_q;  // beats in the skid and the output register
-  logic   [  PIX_W-1:0] block_q;  // index of the next block of the view
+  logic   [  PIX_W-1:0] block_index_q;  // index of the next block of the view
   logic   [ PAIR_W-1:0] flush_pair_q;
   logic   [ PAIR_W-1:0] flush_upper_last_q;  // last block column with an even row in the RAM
   logic                 slot_free;
@@ -179,9 +178,10 @@ module pmd_binning
   logic                 issue;
   issue_t               issue_d;
 
-  assign slot_free = PLACE_W'(issue_valid_q) + stored_q < PLACE_W'(PLACES);
-  assign in_ready_o = state_q == STATE_TAKE &&
-      ((in_valid_i && in_binned) ? (!in_closes || slot_free) : (!issue_valid_q && slot_free));
+  assign slot_free = PLACE_W'(issue_valid_q) + PLACE_W'(block_valid_q) + stored_q <
+      PLACE_W'(PLACES);
+  assign in_ready_o = state_q == STATE_TAKE && ((in_valid_i && in_binned) ?
+      (!in_closes || slot_free) : (!issue_valid_q && !block_valid_q && slot_free));
   assign flush_issue = state_q == STATE_FLUSH && slot_free;
   assign flush_upper = flush_pair_q <= flush_upper_last_q;
   assign flush_end = flush_pair_q == pair_last_q;
@@ -190,7 +190,7 @@ module pmd_binning
 
   always_comb begin
     issue_d       = '0;
-    issue_d.index = block_q;
+    issue_d.index = block_index_q;
     if (state_q == STATE_FLUSH) begin
       issue_d.lower     = partial_empty();
       issue_d.upper     = flush_upper;
@@ -218,7 +218,7 @@ module pmd_binning
       pair_last_q        <= '0;
       epoch_q            <= 1'b0;
       correct_q          <= 1'b0;
-      block_q            <= '0;
+      block_index_q      <= '0;
       flush_pair_q       <= '0;
       flush_upper_last_q <= '0;
     end else begin
@@ -245,9 +245,9 @@ module pmd_binning
       end
 
       if (issue) begin
-        block_q <= block_q + 1'b1;
+        block_index_q <= block_index_q + 1'b1;
       end else if (handshake && in_binned && in_first) begin
-        block_q <= '0;
+        block_index_q <= '0;
       end
 
       if (flush_issue) begin
@@ -267,14 +267,16 @@ module pmd_binning
   end
 
   // ROW RAM
-  // Entry C holds the pair (2R, 2C). Reads and writes both happen at the handshake or the flush
-  // step, so an odd row never reads an entry before its even row has written it.
+  // Entry C holds the pair (2R, 2C), written when the pair closes. An odd row reads the entry
+  // when its own pair closes, so that the read data meets the pair in the sum stage without a
+  // register between them. Reads and writes both happen at the handshake or the flush step, so
+  // the single port is never asked twice in a cycle.
   logic                  ram_read;
   logic                  ram_write;
   logic     [PAIR_W-1:0] ram_addr;
   partial_t              ram_rdata;
 
-  assign ram_read  = (handshake && in_read) || (flush_issue && flush_upper);
+  assign ram_read  = input_issue || (flush_issue && flush_upper);
   assign ram_write = handshake && in_write;
   assign ram_addr  = (state_q == STATE_FLUSH) ? flush_pair_q : in_pair;
 
@@ -290,32 +292,14 @@ module pmd_binning
       .rdata_o(ram_rdata)
   );
 
-  // ENTRY REGISTER
-  // Read data is on the RAM output only in the cycle after the read, and the pair that needs it
-  // may close later, so every read entry is kept until the next read.
-  logic     read_q;
-  partial_t entry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-    end else begin
-      read_q <= ram_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      entry_q <= ram_rdata;
-    end
-  end
-
   // SUM STAGE
   // The register loads in every cycle so that its wide enable is not the issue logic. A block
-  // reads the RAM output when its own read was in the issue cycle, which is the only read that
-  // can be there, and the entry register otherwise.
+  // with no even row (a flush step past the view) is chosen after the adders, so that the RAM
+  // data goes straight into them.
   issue_t                  issue_q;
   partial_t                upper;
+  beat_t                   sum_beat;
+  beat_t                   past_beat;
   logic     [    BINS-1:0] block_starved;
   logic     [MEMBER_W-1:0] block_good;
   logic     [MEMBER_W-1:0] block_entered;
@@ -334,56 +318,81 @@ module pmd_binning
     issue_q <= issue_d;
   end
 
-  always_comb begin
-    if (!issue_q.upper) begin
-      upper = partial_empty();
-    end else if (read_q) begin
-      upper = ram_rdata;
-    end else begin
-      upper = entry_q;
-    end
-  end
-
+  assign upper = ram_rdata;
   assign block_good    = MEMBER_W'(upper.good) + MEMBER_W'(issue_q.lower.good);
   assign block_entered = MEMBER_W'(upper.entered) + MEMBER_W'(issue_q.lower.entered);
   assign block_padded  = upper.padded && issue_q.lower.padded;
   assign block_starved = (block_good != '0) ? (upper.starved & issue_q.lower.starved) : '0;
 
   always_comb begin
-    block_beat                      = '0;
-    block_beat.merge                = 1'b1;
-    block_beat.delta                = FLIGHT_DELTA_W'(1) - FLIGHT_DELTA_W'(block_entered);
-    block_beat.pixel.tag.index      = issue_q.index;
-    block_beat.pixel.tag.row_end    = issue_q.row_end;
-    block_beat.pixel.tag.view_first = issue_q.index == '0;
-    block_beat.pixel.tag.view_last  = issue_q.view_last;
-    block_beat.pixel.tag.epoch      = epoch_q;
-    block_beat.pixel.tag.bad        = block_good == '0 && !block_padded;
-    block_beat.pixel.flux           = flux_q;
-    block_beat.pixel.binned         = 1'b1;
-    block_beat.pixel.correct        = correct_q;
-    block_beat.pixel.members        = block_good;
-    block_beat.pixel.starved        = block_starved;
+    sum_beat                      = '0;
+    sum_beat.merge                = 1'b1;
+    sum_beat.delta                = FLIGHT_DELTA_W'(1) - FLIGHT_DELTA_W'(block_entered);
+    sum_beat.pixel.tag.index      = issue_q.index;
+    sum_beat.pixel.tag.row_end    = issue_q.row_end;
+    sum_beat.pixel.tag.view_first = issue_q.index == '0;
+    sum_beat.pixel.tag.view_last  = issue_q.view_last;
+    sum_beat.pixel.tag.epoch      = epoch_q;
+    sum_beat.pixel.tag.bad        = block_good == '0 && !block_padded;
+    sum_beat.pixel.flux           = flux_q;
+    sum_beat.pixel.binned         = 1'b1;
+    sum_beat.pixel.correct        = correct_q;
+    sum_beat.pixel.members        = block_good;
+    sum_beat.pixel.starved        = block_starved;
     if (block_padded) begin
-      block_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
+      sum_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
     end else begin
-      block_beat.pixel.tag.flags[FLAG_SATURATED] = upper.saturated || issue_q.lower.saturated;
-      block_beat.pixel.tag.flags[FLAG_REPLACED]  = block_good != '0 && block_good != MEMBER_W'(4);
-      block_beat.pixel.tag.flags[FLAG_STARVED]   = block_starved != '0;
+      sum_beat.pixel.tag.flags[FLAG_SATURATED] = upper.saturated || issue_q.lower.saturated;
+      sum_beat.pixel.tag.flags[FLAG_REPLACED]  = block_good != '0 && block_good != MEMBER_W'(4);
+      sum_beat.pixel.tag.flags[FLAG_STARVED]   = block_starved != '0;
     end
     for (int unsigned b = 0; b < BINS; b++) begin
-      block_beat.pixel.count[b] = WINDOW_COUNT_W'(upper.count[b]) +
+      sum_beat.pixel.count[b] = WINDOW_COUNT_W'(upper.count[b]) +
           WINDOW_COUNT_W'(issue_q.lower.count[b]);
-      block_beat.pixel.edge_diff[b] = DIFF_W'($signed(upper.edge_diff[b])) +
+      sum_beat.pixel.edge_diff[b] = DIFF_W'($signed(upper.edge_diff[b])) +
           DIFF_W'($signed(issue_q.lower.edge_diff[b]));
-      block_beat.pixel.corner_diff[b] = DIFF_W'($signed(upper.corner_diff[b])) +
+      sum_beat.pixel.corner_diff[b] = DIFF_W'($signed(upper.corner_diff[b])) +
           DIFF_W'($signed(issue_q.lower.corner_diff[b]));
     end
   end
 
+  always_comb begin
+    past_beat                              = '0;
+    past_beat.merge                        = 1'b1;
+    past_beat.delta                        = FLIGHT_DELTA_W'(1);
+    past_beat.pixel.tag.index              = issue_q.index;
+    past_beat.pixel.tag.row_end            = issue_q.row_end;
+    past_beat.pixel.tag.view_first         = issue_q.index == '0;
+    past_beat.pixel.tag.view_last          = issue_q.view_last;
+    past_beat.pixel.tag.epoch              = epoch_q;
+    past_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
+    past_beat.pixel.flux                   = flux_q;
+    past_beat.pixel.binned                 = 1'b1;
+    past_beat.pixel.correct                = correct_q;
+  end
+
+  assign block_beat = issue_q.upper ? sum_beat : past_beat;
+
+  // BLOCK REGISTER
+  // The sums are registered before they land, so that the RAM read, the add and the landing
+  // muxes do not meet in one cycle.
+  beat_t block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q <= 1'b0;
+    end else begin
+      block_valid_q <= issue_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    block_q <= block_beat;
+  end
+
   // LANDING
   // A beat lands in the output register when that is free and the skid is empty, and in the
-  // skid otherwise. A block lands one cycle after its issue, an unbinned pixel in the cycle of
+  // skid otherwise. A block lands two cycles after its issue, an unbinned pixel in the cycle of
   // its handshake.
   logic  land;
   beat_t land_beat;
@@ -394,8 +403,8 @@ module pmd_binning
     bypass_beat.pixel = in_data_i;
   end
 
-  assign land      = issue_valid_q || (handshake && !in_binned);
-  assign land_beat = issue_valid_q ? block_beat : bypass_beat;
+  assign land      = block_valid_q || (handshake && !in_binned);
+  assign land_beat = block_valid_q ? block_q : bypass_beat;
 
   // SKID
   logic  out_valid_q;
@@ -493,8 +502,12 @@ module pmd_binning
 
   places_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(issue_valid_q) + 32'(stored_q) <= PLACES)
-  else $error("%0d beats in the sum stage and the output", 32'(issue_valid_q) + 32'(stored_q));
+      32'(issue_valid_q) + 32'(block_valid_q) + 32'(stored_q) <= PLACES)
+  else
+    $error(
+        "%0d beats from the sum stage to the output",
+        32'(issue_valid_q) + 32'(block_valid_q) + 32'(stored_q)
+    );
 
   stored_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (stored_q != '0) == out_valid_q)
@@ -506,12 +519,12 @@ module pmd_binning
 
   one_landing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(issue_valid_q && handshake && !in_binned))
+      !(block_valid_q && handshake && !in_binned))
   else $error("unbinned pixel landed together with a block");
 
-  fresh_read_is_block_own :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q && issue_valid_q |-> issue_q.upper)
-  else $error("block without an even row met a fresh RAM read");
+  block_reads_even_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && issue_d.upper |-> ram_read)
+  else $error("block %0d issued without its row RAM read", issue_d.index);
 
   ram_access_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_read && ram_write))
@@ -681,10 +694,11 @@ module pmd_binning
   // PROGRESS
   // The check follows the beats from their issue (a block, a flush step or an unbinned pixel)
   // to the output, where they leave in order and one for one. With R the longest output stall
-  // so far, a waiting beat finds a place after at most R + 2 cycles: a stall, one cycle for the
-  // sum stage to land and one to free a place. An issued beat lands after 2 cycles and then
-  // waits behind at most two stored beats, each of which leaves within R + 1 cycles, which
-  // gives 2 + 3 * (R + 1). The bounds below add a cycle to each base.
+  // so far, a waiting block finds a place after at most R + 1 cycles, because a wait means a full
+  // output and one ready cycle frees a place. An unbinned pixel may wait 2 more cycles for the
+  // two stages to drain, which gives R + 3. An issued beat lands after 3 cycles behind at most
+  // three beats, and each beat leaves within R + 1 cycles of the one before, which gives
+  // 4 * R + 4. Each base has one cycle of margin.
   logic issue_wanted;
   logic issue_taken;
 
@@ -692,11 +706,11 @@ module pmd_binning
   assign issue_taken  = issue || (handshake && !in_binned);
 
   pmd_progress_check #(
-      .WAIT_BASE     (3),
+      .WAIT_BASE     (4),
       .WAIT_STALLS   (1),
-      .LATENCY_BASE  (6),
-      .LATENCY_STALLS(3),
-      .TRACK_DEPTH   (4)
+      .LATENCY_BASE  (5),
+      .LATENCY_STALLS(4),
+      .TRACK_DEPTH   (8)
   ) u_progress_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -709,8 +723,8 @@ module pmd_binning
 
   // INPUT WAIT
   // An input pixel waits for at most one flush of up to PAIRS blocks and then for its own
-  // place, PAIRS + 1 issues of R + 2 cycles at most each.
-  localparam int unsigned INPUT_WAIT_BASE = (PAIRS + 1) << 1;
+  // place, PAIRS + 1 issues of R + 3 cycles at most each.
+  localparam int unsigned INPUT_WAIT_BASE = (PAIRS + 1) << 2;
   localparam int unsigned INPUT_WAIT_STALLS = PAIRS + 1;
 
   int unsigned stall_run_q;
