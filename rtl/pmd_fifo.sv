@@ -65,7 +65,7 @@ module pmd_fifo #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= COUNT_W'(DEPTH))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= DEPTH)
   else $error("count %0d above depth", count_q);
 
   pointers_in_range :
