@@ -319,6 +319,7 @@ module pmd_binning
   end
 
   assign upper = ram_rdata;
+
   assign block_good    = MEMBER_W'(upper.good) + MEMBER_W'(issue_q.lower.good);
   assign block_entered = MEMBER_W'(upper.entered) + MEMBER_W'(issue_q.lower.entered);
   assign block_padded  = upper.padded && issue_q.lower.padded;
