@@ -755,7 +755,7 @@ module pmd_top
     int   back_q;  // beats past the binning unit
     int   absorbed;
     logic window_binned;
-    logic owed_q;  // a binned view has all its pixels in the binning unit, and blocks to form
+    int   owed_q;  // binned views with every pixel in the binning unit and blocks still to leave
 
     assign window_binned = params[e].modes[MODE_BINNING] && !window_pixel.tag.wide;
 
@@ -771,20 +771,16 @@ module pmd_top
         front_q <= 0;
         held_q  <= 0;
         back_q  <= 0;
-        owed_q  <= 1'b0;
+        owed_q  <= 0;
       end else begin
         front_q <= front_q + int'(raw_take && raw_pixel.tag.epoch == 1'(e)) -
             int'(window_take && window_pixel.tag.epoch == 1'(e));
         held_q <= held_q + int'(window_take && window_pixel.tag.epoch == 1'(e)) - absorbed;
         back_q <= back_q + int'(block_take && block_pixel.tag.epoch == 1'(e)) -
             int'(pixel_done && pixel_done_epoch == 1'(e));
-        if (window_take && window_pixel.tag.epoch == 1'(e) && window_pixel.tag.view_last &&
-            window_binned) begin
-          owed_q <= 1'b1;
-        end else if (block_take && block_pixel.tag.epoch == 1'(e) && block_pixel.binned &&
-                     block_pixel.tag.view_last) begin
-          owed_q <= 1'b0;
-        end
+        owed_q <= owed_q + int'(window_take && window_pixel.tag.epoch == 1'(e) &&
+            window_pixel.tag.view_last && window_binned) - int'(block_take &&
+            block_pixel.tag.epoch == 1'(e) && block_pixel.binned && block_pixel.tag.view_last);
       end
     end
 
@@ -810,7 +806,7 @@ module pmd_top
     // rewritten.
     owed_blocks_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        owed_q |-> u_view_seq.in_flight_q[e] != '0)
+        owed_q >= 0 && (owed_q != 0 -> u_view_seq.in_flight_q[e] != '0))
     else $error("epoch %0d owes blocks with nothing in flight", e);
   end
 
