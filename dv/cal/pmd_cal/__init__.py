@@ -19,8 +19,9 @@ import os
 os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 os.environ.setdefault("OMP_NUM_THREADS", "1")
 
-from .generate import (Calibration, fit_coefficients, make_calibration, pile_up,  # noqa: F401
-                       pileup_table, rate_table)
+from .generate import (Calibration, block_air, block_calibration, block_front_end,  # noqa: F401
+                       block_groups, fit_coefficients, make_calibration, pile_up, pileup_table,
+                       rate_table)
 from .images import (AIR, BAD, COEF, MAP, PILEUP, RATE, ListBuilder, air_image,  # noqa: F401
                      bad_image, coef_image, descriptor, map_image, pileup_image, rate_image)
 from .reference import (beats_error, error_bound, material_reference, material_error,  # noqa: F401

@@ -1,6 +1,6 @@
 """Calibration sets: rate tables, air references, maps and fitted coefficients."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -170,6 +170,8 @@ class Calibration:
     tau: float = 0.0
     units: list = field(default_factory=list)
     pileup: list = None  # PILEUP table, None for a set without one
+    binning: tuple = None  # (PPV, ROW_PIXELS) of a set with block-indexed AIR and MAP
+    pixel_groups: list = None  # group of each physical pixel, kept for the detector response
 
     def params(self):
         """Register values of the staging parameters for this set."""
@@ -204,8 +206,9 @@ class Calibration:
         With piled set, the counts also go through pile-up at the set's PILEUP fractions.
         """
         scale = 1.0 if flux is None else flux / self.flux_ref
+        groups = self.groups if self.pixel_groups is None else self.pixel_groups
         transmission = physics.bin_transmission(self.cfg.BINS, self.cfg.MATERIALS, thickness,
-                                                shift=_edge_shift(self.groups[pixel]))
+                                                shift=_edge_shift(groups[pixel]))
         counts = physics.measured_counts(rng, self.i0[pixel] * scale * transmission, self.tau)
         if piled:
             counts = pile_up(counts, self.pileup, self.rate_shift)
@@ -283,3 +286,80 @@ def make_calibration(cfg, degree=None, group_count=4, seed=1, rate_shift=12, flu
 
 def _edge_shift(group):
     return 1.0 + 0.01 * (group % 5 - 2)
+
+
+# BLOCK TABLES
+def block_air(cfg, i0, bad, ppv, row_pixels):
+    """AIR entries (Q4.12) of an epoch with binning on, one a block of a ppv by row_pixels view.
+
+    The log input of a block is the sum t of the corrected counts of its n good members, and
+    the log unit adds S[n] = ln(4 / n), so the block computes ln(4 t / n).  In air the expected
+    t is the sum of the open-beam counts I0 of the good members, so the matching reference is
+    ln(4 * mean I0 over the good members).  For a full block that is the log of the summed I0
+    of its four members, and a block with members outside the frame, past the view or bad keeps
+    the scale of a full one.  Good members here are those inside the view and clear in bad;
+    pads are not known in advance, so a truncated view sees the pixel-to-pixel spread of I0
+    in the blocks that pads cut.  A block with no such member takes the mean over its members
+    inside the view (its output is PADDED or bad anyway), and entries above the last block
+    are 0.  i0[p][b] is the expected true count of pixel p and bin b in air, the quantity that
+    the count-rate correction restores, so the scale of the pixel tables is kept.
+    """
+    _, _, block_columns, block_rows = arith.block_geometry(ppv, row_pixels)
+    entries = [[0] * cfg.BINS for _ in range(cfg.PIXELS_MAX)]
+    i0 = np.asarray(i0, dtype=np.float64)
+    for k in range(block_columns * block_rows):
+        inside = [p for p in arith.block_members(k, ppv, row_pixels) if p < ppv]
+        good = [p for p in inside if not bad[p]] or inside or [ppv - 1]
+        reference = np.log(4.0 * i0[good].mean(axis=0)) * 4096.0
+        entries[k] = [int(v) for v in np.clip(np.rint(reference), 0, 0xFFFF)]
+    return entries
+
+
+def block_groups(groups, ppv, row_pixels):
+    """MAP entries of an epoch with binning on: block k takes the group of its first member.
+
+    The first member (top left) is clamped into the view, and entries above the last block
+    repeat the group of block 0 so that the map references no further group.
+    """
+    _, _, block_columns, block_rows = arith.block_geometry(ppv, row_pixels)
+    out = [groups[0]] * len(groups)
+    for k in range(block_columns * block_rows):
+        first = arith.block_members(k, ppv, row_pixels)[0]
+        out[k] = groups[min(first, ppv - 1)]
+    return out
+
+
+def block_calibration(cal, ppv, row_pixels):
+    """The set cal with AIR and MAP indexed by block, for views of ppv pixels and row_pixels.
+
+    RATE, BAD, PILEUP and the coefficients are those of cal, so BAD keeps the physical
+    index.  The coefficients need no refit, because a block's x is a log ratio whose scale
+    (the summed counts over the summed air counts) does not depend on the number of members.
+    Only the noise is lower.  The staging parameters are those of cal, and MODES.BINNING must
+    be set by the caller.
+    """
+    if cal.binning is not None:
+        raise ValueError("the set is already indexed by block")
+    return replace(cal, air=block_air(cal.cfg, cal.i0, cal.bad, ppv, row_pixels),
+                   groups=block_groups(cal.groups, ppv, row_pixels),
+                   binning=(ppv, row_pixels), pixel_groups=list(cal.groups))
+
+
+def block_front_end(counts, air, rate, rate_shift, flux=1, flux_ref=1, starve_min=1,
+                    sat_level=0xFFFF):
+    """x values (blocks, BINS) of full blocks without charge sharing, through the model.
+
+    counts holds the raw counts of the four members of each block (blocks, 4, BINS), and air
+    the block's AIR entry.
+    """
+    norm = arith.flux_norm(flux, flux_ref)
+    out = []
+    for block in counts:
+        members = []
+        for row in block:
+            corrected, starved, saturated = arith.rate_correct([int(c) for c in row], rate,
+                                                               rate_shift, starve_min, sat_level)
+            members.append(arith.BlockMember(arith.MEMBER_GOOD, corrected, starved,
+                                             any(saturated)))
+        out.append(arith.bin_block(members, air, norm).x)
+    return np.asarray(out, dtype=np.int64)

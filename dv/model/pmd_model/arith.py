@@ -2,6 +2,7 @@
 
 from decimal import Decimal, getcontext, ROUND_HALF_UP
 from functools import lru_cache
+from typing import NamedTuple
 
 # ENCODINGS
 FLAG_STARVED = 0
@@ -24,10 +25,12 @@ SUM_ROW_WIDE = 6
 
 MODE_CHARGE_SHARING = 0
 MODE_PILEUP = 1
+MODE_BINNING = 2
 RATE_SEGMENTS = 32
 PILEUP_SHIFT = 23  # spill fractions k, signed Q1.23
 GAIN_SHIFT = 15
 SHARED_WIDTH = 22  # t_b, the log input with charge sharing
+BLOCK_WIDTH = 24  # t_b of a block with charge sharing
 
 
 # ROUNDING AND CLAMPS
@@ -181,6 +184,112 @@ def charge_sharing(p, row_pixels, ppv, counts, usable, edge_gains, corner_gains)
     return [share_correct(m, de, dc, ke, kc)
             for m, de, dc, ke, kc in zip(counts[p], edge_diff, corner_diff, edge_gains,
                                          corner_gains)]
+
+
+# 2X2 BINNING
+MEMBER_GOOD = "good"
+MEMBER_BAD = "bad"
+MEMBER_PADDED = "padded"  # a pad, or a position past the view
+
+
+def block_geometry(ppv, row_pixels):
+    """(W, H, BW, BH) of a binned view."""
+    rows = -(-ppv // row_pixels)
+    return row_pixels, rows, -(-row_pixels // 2), -(-rows // 2)
+
+
+def block_members(k, ppv, row_pixels):
+    """Frame positions p of block k, in the order (0, 0), (0, 1), (1, 0), (1, 1).
+
+    Positions outside the frame are left out; a position p >= ppv is past the view.
+    """
+    width, rows, block_columns, _ = block_geometry(ppv, row_pixels)
+    block_row, block_column = divmod(k, block_columns)
+    members = []
+    for i in (0, 1):
+        for j in (0, 1):
+            r, c = 2 * block_row + i, 2 * block_column + j
+            if r < rows and c < width:
+                members.append(r * width + c)
+    return members
+
+
+def block_of(p, row_pixels):
+    """Block index of physical position p."""
+    block_columns = -(-row_pixels // 2)
+    r, c = divmod(p, row_pixels)
+    return (r // 2) * block_columns + c // 2
+
+
+@lru_cache(maxsize=None)
+def block_scales():
+    """S[n] = round(ln(4 / n) * 2^20) for n = 0 to 4; S[0] is never used and reads 0."""
+    getcontext().prec = 60
+    scale = Decimal(1 << 20)
+    return (0,) + tuple(_round_half_up((Decimal(4) / n).ln() * scale) for n in range(1, 5))
+
+
+def block_log_input(sums, edge_sums, corner_sums, edge_gains, corner_gains, sharing):
+    """t of a block, per bin: usat24(M + rnd(KE * DE + KC * DC, 15)) with charge sharing."""
+    if not sharing:
+        return list(sums)
+    out = []
+    for total, de, dc, ke, kc in zip(sums, edge_sums, corner_sums, edge_gains, corner_gains):
+        assert abs(de) < (1 << 24) and abs(dc) < (1 << 24), (de, dc)
+        out.append(usat(total + rnd(ke * de + kc * dc, GAIN_SHIFT), BLOCK_WIDTH))
+    return out
+
+
+def block_line_integral(air, count, good, norm, starved):
+    """x_b of a block of `good` members: L(t) + S[n] takes the place of L(t)."""
+    if starved:
+        return 0xFFFF
+    return usat(rnd((air << 8) - (log_l(count) + block_scales()[good]) + norm, 8), 16)
+
+
+class BlockMember(NamedTuple):
+    kind: str  # MEMBER_GOOD, MEMBER_BAD or MEMBER_PADDED
+    counts: list = None  # corrected counts m of a good member
+    starved: list = None  # starved bins of the count-rate step
+    saturated: bool = False
+    edge_diff: list = None  # De and Dc of its own window, with charge sharing
+    corner_diff: list = None
+
+
+class Block(NamedTuple):
+    good: int  # n
+    log_input: list  # t per bin, None unless n >= 1
+    x: list
+    flags: int  # STARVED, SATURATED and REPLACED, or PAD_FLAGS
+    padded: bool
+    bad: bool
+
+
+def bin_block(members, air, norm, edge_gains=None, corner_gains=None):
+    """One block from its members; gains are given when charge sharing is in effect."""
+    bins = len(air)
+    good = [m for m in members if m.kind == MEMBER_GOOD]
+    n = len(good)
+    if n == 0:
+        if all(m.kind == MEMBER_PADDED for m in members):
+            return Block(0, None, [0] * bins, PAD_FLAGS, True, False)
+        return Block(0, None, [0xFFFF] * bins, 0, False, True)
+
+    sharing = edge_gains is not None
+    sums = [sum(m.counts[b] for m in good) for b in range(bins)]
+    if sharing:
+        edge_sums = [sum(m.edge_diff[b] for m in good) for b in range(bins)]
+        corner_sums = [sum(m.corner_diff[b] for m in good) for b in range(bins)]
+    else:
+        edge_sums = corner_sums = [0] * bins
+    t = block_log_input(sums, edge_sums, corner_sums, edge_gains, corner_gains, sharing)
+    starved = [all(m.starved[b] for m in good) or t[b] == 0 for b in range(bins)]
+    x = [block_line_integral(air[b], t[b], n, norm, starved[b]) for b in range(bins)]
+    flags = (int(any(starved)) << FLAG_STARVED) | (int(any(m.saturated for m in good))
+                                                   << FLAG_SATURATED)
+    if n < 4:
+        flags |= 1 << FLAG_REPLACED
+    return Block(n, t, x, flags, False, False)
 
 
 # LOGARITHM

@@ -6,7 +6,7 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, MODE_CHARGE_SHARING, MODE_PILEUP, PAD_FLAGS, SUM_FLUX_FAULT,
+                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_PILEUP, PAD_FLAGS, SUM_FLUX_FAULT,
                     SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
                     SUM_TRUNCATED)
 from .config import Config
@@ -98,6 +98,7 @@ class _Pixel:
     x: list = None
     flags: int = 0
     left: list = None
+    good: int = None  # good members of a block, None for a pixel
 
 
 @dataclass
@@ -118,14 +119,37 @@ class _View:
     open: bool = True
     flux_pending: bool = False
     sharing: bool = False  # charge sharing in effect
+    binning: bool = False  # 2x2 binning in effect
     rate: list = None  # per index: (corrected, starved, saturated), None for a pad
     counts: list = None  # per index: corrected counts, zero for a pad
     usable: list = None  # per index: neither bad nor a pad
     held: deque = None  # indices accepted and not yet released by the neighbour window
+    blocks_formed: int = 0
+    members_formed: int = 0  # pixels of the view taken into formed blocks
 
     @property
     def active(self):
         return self.flux_pending or self.accepted < self.ppv
+
+    @property
+    def out_row(self):
+        """Beats a row of the output geometry."""
+        return -(-self.row_pixels // 2) if self.binning else self.row_pixels
+
+    @property
+    def out_count(self):
+        """Pixel beats that the view yields."""
+        if not self.binning:
+            return self.ppv
+        _, _, block_columns, block_rows = arith.block_geometry(self.ppv, self.row_pixels)
+        return block_columns * block_rows
+
+    @property
+    def holding(self):
+        """Some accepted pixel has not reached the output queue yet."""
+        if self.binning:
+            return self.members_formed < self.accepted or self.waiting is not None
+        return self.waiting is not None or bool(self.held)
 
 
 class Model:
@@ -211,7 +235,7 @@ class Model:
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x3, 0, 3),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x7, 0, 7),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
         }
@@ -348,8 +372,7 @@ class Model:
     def in_flight(self):
         """Some pixel beat is accepted and not yet reported at the output."""
         view = self.view
-        waiting = view is not None and (view.waiting is not None or bool(view.held))
-        return waiting or any(not beat.tlast for beat in self.expected)
+        return (view is not None and view.holding) or any(not beat.tlast for beat in self.expected)
 
     def _error(self, message):
         self.errors.append(message)
@@ -384,8 +407,7 @@ class Model:
 
     def _old_epoch_in_flight(self):
         view = self.view
-        held = view is not None and (view.waiting is not None or bool(view.held))
-        if held and view.epoch != self.epoch:
+        if view is not None and view.holding and view.epoch != self.epoch:
             return True
         return any(not beat.tlast and beat.info["epoch"] != self.epoch for beat in self.expected)
 
@@ -542,13 +564,14 @@ class Model:
         view = _View(number=number, ppv=self.regs[REG_PIXELS_PER_VIEW],
                      row_pixels=self.regs[REG_ROW_PIXELS], epoch=self.epoch,
                      record=self.records[self.epoch], summary=summary)
-        params = view.record.params
-        if params is not None and params.modes >> MODE_CHARGE_SHARING & 1:
+        modes = view.record.params.modes if view.record.params is not None else 0
+        if modes & (1 << MODE_CHARGE_SHARING | 1 << MODE_BINNING):
             if view.row_pixels > self.cfg.ROW_MAX:
                 view.summary |= 1 << SUM_ROW_WIDE
                 self._event(IRQ_ROW_WIDE)
             else:
-                view.sharing = True
+                view.sharing = bool(modes >> MODE_CHARGE_SHARING & 1)
+                view.binning = bool(modes >> MODE_BINNING & 1)
                 view.rate, view.counts, view.usable = [], [], []
                 view.held = deque()
         self.view = view
@@ -579,6 +602,9 @@ class Model:
             self._count(REG_CUT_COUNT)
             return
         counts = [(tdata >> (16 * b)) & 0xFFFF for b in range(self.cfg.BINS)]
+        if view.binning:
+            self._bin_accept(view, counts)
+            return
         if view.sharing:
             self._window_accept(view, counts)
             return
@@ -598,6 +624,9 @@ class Model:
             self._event(IRQ_TRUNCATED)
             self.truncations_unsettled.append(view.number)
             while view.accepted < view.ppv:
+                if view.binning:
+                    self._bin_accept(view, None)
+                    continue
                 if view.sharing:
                     self._window_accept(view, None)
                     continue
@@ -672,15 +701,73 @@ class Model:
         return _Pixel(index=index, padded=False, bad=not view.usable[index], row_end=row_end,
                       x=x, flags=flags)
 
+    def _bin_accept(self, view, counts):
+        """A pixel (counts None for a pad) of a binned view reaches the block formation."""
+        if counts is None:
+            view.rate.append(None)
+            view.counts.append([0] * self.cfg.BINS)
+            view.usable.append(False)
+        else:
+            rate = self._rate_correct(view, counts)
+            view.rate.append(rate)
+            view.counts.append(rate[0])
+            view.usable.append(not self.tables.bad[view.record.select[BAD]][view.accepted])
+        arrived = view.accepted
+        view.accepted += 1
+
+        # form blocks in order
+        while view.blocks_formed < view.out_count:
+            if arrived < view.ppv - 1 and self._block_needs(view, view.blocks_formed) > arrived:
+                break
+            self._badpix(view, self._form_block(view, view.blocks_formed))
+            view.blocks_formed += 1
+
+    def _block_needs(self, view, k):
+        """Highest physical index that block k waits for."""
+        members = [p for p in arith.block_members(k, view.ppv, view.row_pixels) if p < view.ppv]
+        if not members:
+            return view.ppv - 1
+        if view.sharing:
+            return max(arith.last_neighbour(p, view.row_pixels, view.ppv) for p in members)
+        return max(members)
+
+    def _form_block(self, view, k):
+        cfg = self.cfg
+        params = view.record.params
+        bad = self.tables.bad[view.record.select[BAD]]
+        members = []
+        for p in arith.block_members(k, view.ppv, view.row_pixels):
+            if p < view.ppv:
+                view.members_formed += 1
+            if p >= view.ppv or view.rate[p] is None:
+                members.append(arith.BlockMember(arith.MEMBER_PADDED))
+                continue
+            if bad[p]:
+                members.append(arith.BlockMember(arith.MEMBER_BAD))
+                continue
+            corrected, starved, saturated = view.rate[p]
+            edge_diff = corner_diff = None
+            if view.sharing:
+                edge_diff, corner_diff = arith.window_differences(
+                    p, view.row_pixels, view.ppv, view.counts, view.usable.__getitem__)
+            members.append(arith.BlockMember(arith.MEMBER_GOOD, corrected, starved,
+                                             any(saturated), edge_diff, corner_diff))
+        gains = (params.edge_gain, params.corner_gain) if view.sharing else (None, None)
+        air = self.tables.air[view.record.select[AIR]][k]
+        block = arith.bin_block(members, air, view.norm, *gains)
+        row_end = k % view.out_row == view.out_row - 1
+        return _Pixel(index=k, padded=block.padded, bad=block.bad, row_end=row_end, x=block.x,
+                      flags=block.flags, good=block.good)
+
     def _badpix(self, view, pixel):
         if pixel.padded:
-            pixel.row_end = (pixel.index % view.row_pixels == view.row_pixels - 1
-                             or pixel.index == view.ppv - 1)
+            pixel.row_end = (pixel.index % view.out_row == view.out_row - 1
+                             or pixel.index == view.out_count - 1)
         if view.waiting is not None:
             waiting, view.waiting = view.waiting, None
             right = None if pixel.padded or pixel.bad else pixel.x
             self._replace(view, waiting, right)
-        if pixel.index % view.row_pixels == 0:
+        if pixel.index % view.out_row == 0:
             view.row_left = None
         if pixel.bad and not pixel.padded:
             pixel.left = view.row_left
@@ -703,7 +790,7 @@ class Model:
         if pixel.padded:
             self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
                                {"kind": "pad", "view": view.number, "index": pixel.index,
-                                "epoch": view.epoch}))
+                                "epoch": view.epoch, "binned": view.binning}))
             return
         params = view.record.params
         flags = pixel.flags
@@ -724,7 +811,8 @@ class Model:
                            {"kind": "pixel", "view": view.number, "index": pixel.index,
                             "x": list(pixel.x), "group": group, "degree": params.degree,
                             "results": results, "materials": materials, "flags": flags,
-                            "out_shift": params.out_shift, "epoch": view.epoch}))
+                            "out_shift": params.out_shift, "epoch": view.epoch,
+                            "binned": view.binning, "good": pixel.good}))
 
     # OUTPUT STREAM
     def _emit(self, beat):

@@ -4,7 +4,7 @@ import struct
 import zlib
 from dataclasses import dataclass, field
 
-from .arith import MODE_PILEUP, sign_extend
+from .arith import MODE_BINNING, MODE_PILEUP, sign_extend
 
 # TABLE TYPES
 RATE = 0
@@ -262,6 +262,11 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
     # A PILEUP descriptor that matched its CRC has loaded the copy, or in a verify pass would.
     pileup_loaded = PILEUP in result.loaded or tables.loaded[active.select[PILEUP]][PILEUP]
     if params.modes >> MODE_PILEUP & 1 and not pileup_loaded:
+        return fail(ERR_MODE_TABLE, count)
+    # AIR and MAP change layout with the binning enable, so a change must reload both.
+    active_modes = active.params.modes if active.params is not None else 0
+    binning_changed = (params.modes ^ active_modes) >> MODE_BINNING & 1
+    if binning_changed and not {AIR, MAP} <= result.loaded:
         return fail(ERR_MODE_TABLE, count)
     return result
 
