@@ -41,6 +41,11 @@ def mode_params(calibration, modes, **changes):
     return params
 
 
+def binned(physical, ppv, row):
+    """The set with AIR and MAP indexed by block, for views of ppv pixels in rows of row."""
+    return cal.pmd_cal.block_calibration(physical, ppv, row)
+
+
 def layout_list(calibration):
     """AIR and MAP of a set, the two tables whose layout follows the binning enable."""
     images = calibration.images()

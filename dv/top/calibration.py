@@ -1,5 +1,3 @@
-import dataclasses
-import math
 import struct
 import zlib
 from dataclasses import dataclass
@@ -98,36 +96,3 @@ def identity_coefficients(config, degree, scale=Q20):
 
 def flat_rate():
     return [(Q20, 0, 0)] * 32
-
-
-def block_members(config, row, block):
-    """Physical pixel indices of block k in a frame of PIXELS_MAX pixels, rows of row."""
-    width = -(-row // 2)
-    r, c = divmod(block, width)
-    members = []
-    for i in (0, 1):
-        for j in (0, 1):
-            column = 2 * c + j
-            p = (2 * r + i) * row + column
-            if column < row and p < config.PIXELS_MAX:
-                members.append(p)
-    return members
-
-
-def binned(calibration, row):
-    """The set with AIR and MAP laid out for blocks of rows of row pixels: entry k holds the
-    log of the summed open-beam counts of block k's members and the group of its first member.
-    Entries past the last block keep their pixel values, as they are never read."""
-    config = calibration.cfg
-    air = [list(entry) for entry in calibration.air]
-    groups = list(calibration.groups)
-    blocks = -(-row // 2) * -(-(-(-config.PIXELS_MAX // row)) // 2)
-    for k in range(min(blocks, config.PIXELS_MAX)):
-        members = block_members(config, row, k)
-        if not members:
-            continue
-        for b in range(config.BINS):
-            total = sum(float(calibration.i0[p][b]) for p in members) * 4 / len(members)
-            air[k][b] = min(0xFFFF, int(round(math.log(total) * 4096)))
-        groups[k] = calibration.groups[members[0]]
-    return dataclasses.replace(calibration, air=air, groups=groups)

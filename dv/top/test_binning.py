@@ -6,7 +6,7 @@ import numpy as np
 
 import calibration as cal
 from binning_stimulus import (ALL_MODES, FLAG_PADDED, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
-                              SUMMARY_NEW_CALIBRATION, BinningTestbench, Views, bad_set,
+                              SUMMARY_NEW_CALIBRATION, BinningTestbench, Views, bad_set, binned,
                               block_count, class_counts, differing, frame, full_list, layout_list,
                               mode_params)
 from calibration import AIR, BAD, MAP, RATE, Descriptor
@@ -39,7 +39,7 @@ async def binning_bench(dut, seed, ppv=256, row=16, modes=MODE_BINNING, degree=1
     if physical is None:
         physical = cal.make(config, seed, degree=degree, groups=groups,
                             bad=None if bad is None else set(bad))
-    tables = cal.binned(physical, row) if modes & MODE_BINNING else physical
+    tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
     await tb.load(full_list(tables, seed), mode_params(tables, modes))
     await check_modes(tb, modes)
@@ -340,7 +340,7 @@ async def test_mode_toggle_backpressure(dut):
     in order and each with its trailer."""
     seed = 909
     tb, physical, tables, views = await binning_bench(dut, seed, row=16, modes=0, timeout=20_000)
-    binned = cal.binned(physical, 16)
+    binned_set = binned(physical, 256, 16)
     a, b, c = views.phantom(256), views.textured(256), views.phantom(256)
     hold = 16
     stall = 48 * 3 * tb.config.BINS
@@ -348,7 +348,7 @@ async def test_mode_toggle_backpressure(dut):
     views.send(a[:-hold], 256, 16, False, new_calibration=False)
     views.sent[-1].sent = 256
     await tb.wait_input_sent()
-    await layout_pending(tb, binned, MODE_BINNING)
+    await layout_pending(tb, binned_set, MODE_BINNING)
     await hand_over(tb, views, a[-hold:], b[:-hold], stall, 256, 16, True)
     await tb.wait_input_sent()
     await layout_pending(tb, physical, 0)
@@ -413,8 +413,8 @@ async def test_refused_list(dut):
     seed = 911
     tb, physical, tables, views = await binning_bench(dut, seed, row=16, modes=0,
                                                       max_cycles=900_000)
-    binned = cal.binned(physical, 16)
-    images = binned.images()
+    binned_set = binned(physical, 256, 16)
+    images = binned_set.images()
     air, layout_map = Descriptor(AIR, images[AIR]), Descriptor(MAP, images[MAP])
     others = [Descriptor(RATE, images[RATE]), Descriptor(BAD, images[BAD])]
     tb.set_backpressure(0.2, burst=4)
@@ -422,7 +422,7 @@ async def test_refused_list(dut):
     views.send(pixels, 256, 16, False)
     await tb.drain()
 
-    on = mode_params(binned, MODE_BINNING)
+    on = mode_params(binned_set, MODE_BINNING)
     for descriptors in ([air], [layout_map], others, []):
         views.send(pixels, 256, 16, False)
         await refused(tb, descriptors, on, ERR_MODE_TABLE, len(descriptors))
@@ -431,7 +431,7 @@ async def test_refused_list(dut):
         await tb.drain()
     await tb.check_registers([LOADED, STATUS])
 
-    await commit(tb, binned, MODE_BINNING, layout=True)
+    await commit(tb, binned_set, MODE_BINNING, layout=True)
     views.send(pixels, 256, 16, True, new_calibration=True)
     off = mode_params(physical, 0)
     images = physical.images()
@@ -513,7 +513,7 @@ async def test_reset_under_traffic(dut):
     cocotb.start_soon(hold_arready_in_reset(tb))
     ppv, row = 256, 16
     physical = cal.make(config, seed, groups=2)
-    tables = cal.binned(physical, row)
+    tables = binned(physical, ppv, row)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=2000)
     await tb.load(full_list(tables, seed), mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed)
