@@ -197,3 +197,24 @@ reports every named fault as caught.
        STARVED.
      - pileup.spill_clamps, unit.rate_corr.pileup_clamps,
        unit.rate_corr.pileup_signed_fractions
+   * - L3
+     - The same list check with binning. List A after reset loads every table
+       with binning off and commits. List B turns binning on and loads only
+       BAD. B commits, and every block reads AIR and MAP entries laid out for
+       pixels, so block k takes the air reference and group of pixel k.
+     - data corruption
+     - A list whose captured MODES.BINNING differs from the active epoch's is
+       refused with MODE_TABLE unless it loads both AIR and MAP.
+     - binning.refused_list, soak.binning
+   * - L5
+     - Binning on, ROW_PIXELS 64 and 4,000 pixels a view. The last row holds
+       32 pixels, so 16 blocks of the last block row have no member in the
+       view. If the in-flight count of the epoch falls by the members of each
+       block formed and such blocks are not counted, it does not return to
+       zero once the view has left. STATUS.IN_FLIGHT stays set, and the next
+       list is held for ever waiting for the old epoch to drain.
+     - hang
+     - A block formed changes its epoch's in-flight count by 1 minus the
+       number of its members that are pixels of the view, and the blocks with
+       no member left to arrive are formed after the view's last pixel.
+     - binning.view_4000
