@@ -99,6 +99,7 @@ class _Pixel:
     flags: int = 0
     left: list = None
     good: int = None  # good members of a block, None for a pixel
+    log_input: list = None  # t of a block
 
 
 @dataclass
@@ -757,7 +758,7 @@ class Model:
         block = arith.bin_block(members, air, view.norm, *gains)
         row_end = k % view.out_row == view.out_row - 1
         return _Pixel(index=k, padded=block.padded, bad=block.bad, row_end=row_end, x=block.x,
-                      flags=block.flags, good=block.good)
+                      flags=block.flags, good=block.good, log_input=block.log_input)
 
     def _badpix(self, view, pixel):
         if pixel.padded:
@@ -812,7 +813,8 @@ class Model:
                             "x": list(pixel.x), "group": group, "degree": params.degree,
                             "results": results, "materials": materials, "flags": flags,
                             "out_shift": params.out_shift, "epoch": view.epoch,
-                            "binned": view.binning, "good": pixel.good}))
+                            "binned": view.binning, "good": pixel.good,
+                            "log_input": pixel.log_input}))
 
     # OUTPUT STREAM
     def _emit(self, beat):
