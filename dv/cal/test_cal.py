@@ -1,3 +1,4 @@
+import math
 import struct
 import zlib
 
@@ -5,10 +6,11 @@ import numpy as np
 import pytest
 
 from pmd_cal import (AIR, BAD, COEF, MAP, PILEUP, RATE, ListBuilder, air_image, bad_image,
-                     coef_image, descriptor, make_calibration, pile_up, pileup_image, pileup_table,
-                     rate_image)
+                     block_air, block_calibration, block_front_end, block_groups, coef_image,
+                     descriptor, make_calibration, material_reference, pile_up, pileup_image,
+                     pileup_table, rate_image)
 from pmd_cal import physics
-from pmd_cal.generate import rate_table
+from pmd_cal.generate import front_end, rate_table
 from pmd_model import Config, Memory
 from pmd_model.arith import pileup_correct, rate_gain, rate_segment
 from pmd_model.loader import decode_air, decode_bad, decode_coef, decode_pileup, decode_rate
@@ -159,3 +161,70 @@ def test_pile_up_is_undone_by_the_correction():
         worst = max(worst, max(abs(a - b) for a, b in zip(r, original)))
     # the correction is first order in k, so each of the two spills of a bin is off by k^2 n
     assert worst <= 2 * fraction ** 2 * 30000 + 2 and worst < moved / 4
+
+
+# BLOCK TABLES
+def test_block_air_of_full_partial_and_bad_blocks():
+    cfg = Config(BINS=2, PIXELS_MAX=256)
+    i0 = np.full((256, 2), 1000.0)
+    i0[1] = [3000.0, 500.0]
+    bad = [p == 4 for p in range(256)]
+    air = block_air(cfg, i0, bad, ppv=7, row_pixels=3)
+    # block 0 has members 0, 1, 3 and 4 (bad): 4 * mean(1000, 3000, 1000) in bin 0
+    assert air[0] == [round(4096 * math.log(4 * 5000 / 3)), round(4096 * math.log(4 * 2500 / 3))]
+    # blocks 1 (two members outside) and 2 (one past the view) keep the scale of four members
+    assert air[1] == air[2] == [round(4096 * math.log(4000))] * 2
+    assert air[3] == [round(4096 * math.log(4000))] * 2  # past the view, never used
+    assert all(entry == [0, 0] for entry in air[4:])
+
+
+def test_block_groups_and_calibration():
+    cfg = Config(PIXELS_MAX=256)
+    cal = make_calibration(cfg, degree=2, group_count=4, seed=5)
+    binned = block_calibration(cal, ppv=200, row_pixels=10)
+    assert binned.binning == (200, 10) and binned.pixel_groups == cal.groups
+    assert binned.groups == block_groups(cal.groups, 200, 10)
+    # block k of five a row starts at pixel 20 * (k // 5) + 2 * (k % 5)
+    assert all(binned.groups[k] == cal.groups[20 * (k // 5) + 2 * (k % 5)] for k in range(50))
+    assert set(binned.groups) <= set(cal.coefficients)
+    images, plain = binned.images(), cal.images()
+    assert all(len(images[k]) == len(plain[k]) for k in (RATE, AIR, BAD, MAP))
+    assert images[BAD] == plain[BAD] and images[RATE] == plain[RATE]
+    assert decode_air(cfg, images[AIR])[:50] == binned.air[:50]
+    with pytest.raises(ValueError):
+        block_calibration(binned, 200, 10)
+
+
+def test_binned_line_integrals_keep_the_pixel_scale():
+    # Four members behind the same wedge step: the block's x estimates the same line
+    # integral as each member's, with less noise, so the pixel fit serves the blocks.
+    cfg = Config(PIXELS_MAX=256)
+    cal = make_calibration(cfg, degree=2, group_count=1, seed=9)
+    binned = block_calibration(cal, ppv=256, row_pixels=16)
+    rng = np.random.default_rng(2)
+    members = (0, 1, 16, 17)
+
+    # one step, many frames: same mean, about half the spread
+    step = np.repeat([[6.0, 0.3, 0.6]], 300, axis=0)
+    counts = np.stack([cal.pixel_counts(rng, p, step) for p in members], axis=1)
+    blocks = block_front_end(counts, binned.air[0], cal.rate, cal.rate_shift)
+    pixels = np.stack([front_end(counts[:, n], cal.air[p], cal.rate, cal.rate_shift)
+                       for n, p in enumerate(members)], axis=1)
+    assert np.all(np.abs(blocks.mean(axis=0) - pixels.mean(axis=(0, 1))) < 8)
+    assert np.all(blocks.std(axis=0) < 0.65 * pixels.std(axis=0).mean(axis=0))
+
+    # the pixel fit on a whole wedge is at least as good on blocks as on pixels
+    wedge = np.repeat(physics.step_wedge(cfg.MATERIALS, steps=(5, 3, 3)), 4, axis=0)
+    counts = np.stack([cal.pixel_counts(rng, p, wedge) for p in members], axis=1)
+    blocks = block_front_end(counts, binned.air[0], cal.rate, cal.rate_shift)
+    pixels = front_end(counts[:, 0], cal.air[0], cal.rate, cal.rate_shift)
+    keep = (counts >= 64).all(axis=(1, 2))
+    assert keep.sum() > 50
+    slots, shift = cal.coefficients[cal.groups[0]], cal.out_shift
+    target = wedge * 1000.0
+
+    def rms(x):
+        out = np.array([material_reference(cfg, 2, slots, row, shift) for row in x])
+        return np.sqrt(np.mean((out[keep] - target[keep]) ** 2, axis=0))
+
+    assert np.all(rms(blocks) <= rms(pixels) * 1.05 + 5)

@@ -288,6 +288,7 @@ def check_view(bench, counts, ppv, row):
             assert beat.info["x"] == reference.x[k], k
         assert beat.tdata == expected, (k, hex(beat.tdata), hex(expected), beat.info)
     assert (trailer.tdata >> 32) & 0xFFFF == min(len(counts), ppv)
+    assert not bench.model.in_flight and not reg(bench.model, STATUS) >> 3 & 1
     return pixels, trailer, reference
 
 
@@ -739,3 +740,18 @@ def test_both_reasons_give_one_mode_table():
     code, index, count = refused(bench, (AIR,), BINNING | PILEUP_ON)
     assert (code, index) == (ERR_MODE_TABLE, count)
     assert [result.code for _, result in bench.model.lists] == [0, ERR_MODE_TABLE]
+
+
+def test_timeout_close_pads_and_in_flight_returns_to_zero():
+    bench = Bench()
+    model = bench.model
+    bench.header(16, 4)
+    for _ in range(6):
+        model.stream_beat(2000 * 0x0001_0001_0001_0001, 0)
+    assert len(model.expected) == 1 and model.in_flight  # block 0 formed, pixels 2 and 3 held
+    model.stream_idle(reg(model, 0x028))
+    assert model.view is not None and not model.view.open
+    assert [b.info["kind"] for b in model.expected] == ["pixel", "pixel", "pad", "pad", "trailer"]
+    assert model.in_flight
+    bench.drain()
+    assert not model.in_flight and reg(model, STATUS) & 0xC == 0
