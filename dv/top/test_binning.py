@@ -5,7 +5,7 @@ import cocotb
 import numpy as np
 
 import calibration as cal
-from binning_stimulus import (ALL_MODES, FLAG_PADDED, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
+from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
                               SUMMARY_NEW_CALIBRATION, BinningTestbench, Views, bad_set, binned,
                               block_count, class_counts, differing, frame, full_list, layout_list,
                               mode_params)
