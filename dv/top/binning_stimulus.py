@@ -52,10 +52,10 @@ def layout_list(calibration):
     return [Descriptor(AIR, images[AIR]), Descriptor(MAP, images[MAP])]
 
 
-def full_list(calibration, seed):
-    """Every copied table, a PILEUP table and the groups of the map, so that a later list may
-    turn any mode on."""
-    descriptors = cal.table_list(calibration)
+def full_list(calibration, seed, groups=None):
+    """Every copied table, a PILEUP table and the given groups (those of the map if None), so
+    that a later list may turn any mode on."""
+    descriptors = cal.table_list(calibration, coef_groups=groups)
     table = plausible_table(calibration.cfg, seed)
     descriptors.insert(len(cal.COPY_TABLES), pileup_descriptor(calibration.cfg, table))
     return descriptors

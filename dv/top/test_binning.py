@@ -41,7 +41,8 @@ async def binning_bench(dut, seed, ppv=256, row=16, modes=MODE_BINNING, degree=1
                             bad=None if bad is None else set(bad))
     tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
-    await tb.load(full_list(tables, seed), mode_params(tables, modes))
+    # every group of the pixel map, so that a later list may turn binning off
+    await tb.load(full_list(tables, seed, cal.groups_of(physical)), mode_params(tables, modes))
     await check_modes(tb, modes)
     await tb.check_registers([MODES, LOADED])
     return tb, physical, tables, Views(tb, physical, seed)
@@ -515,7 +516,7 @@ async def test_reset_under_traffic(dut):
     physical = cal.make(config, seed, groups=2)
     tables = binned(physical, ppv, row)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=2000)
-    await tb.load(full_list(tables, seed), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, seed, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed)
     failures = []
 
@@ -543,7 +544,7 @@ async def test_reset_under_traffic(dut):
     await check_reset_values(tb, failures, name)
     await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=600)
-    await tb.load(full_list(tables, seed + 1), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, seed + 1, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed + 1, first=5000)
     views.send(views.phantom(ppv), ppv, row, True)
     await tb.drain()
@@ -571,7 +572,7 @@ async def test_reset_under_traffic(dut):
         failures.append(f"{name}: MODES reads {modes} after a write in the first cycle after release")
     await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=600)
-    await tb.load(full_list(tables, seed + 2), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, seed + 2, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed + 2, first=7000)
     tb.set_backpressure(0.2, burst=4)
     for _ in range(2):
