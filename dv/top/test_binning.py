@@ -87,10 +87,11 @@ def shifted(tables, delta, swap_groups=False):
 
 
 # MODES
-async def twin_modes(dut, seed, modes, other, make_views, row=16, bad=None):
+async def twin_modes(dut, seed, modes, other, make_views, ppv=256, row=16, bad=None):
     """Views with modes, then the same views with other (binning kept), which must differ in at
     least half of their blocks. make_views(views) returns (pixels, ppv) pairs."""
-    tb, physical, tables, views = await binning_bench(dut, seed, row=row, modes=modes, bad=bad)
+    tb, physical, tables, views = await binning_bench(dut, seed, ppv=ppv, row=row, modes=modes,
+                                                      bad=bad)
     tb.set_input_gaps(0.05, burst=3)
     tb.set_backpressure(0.3, burst=8)
     shapes = make_views(views)
@@ -173,7 +174,7 @@ async def test_all_modes(dut):
                 (views.textured(100), 240)]
 
     bad = {0, 14, 15, 29, 31, 46, 60, 61, 75, 76, 120, 121, 135, 136, 199}
-    await twin_modes(dut, 904, ALL_MODES, MODE_BINNING, make, row=15, bad=bad)
+    await twin_modes(dut, 904, ALL_MODES, MODE_BINNING, make, ppv=240, row=15, bad=bad)
 
 
 # VIEWS OF 4,000 PIXELS
