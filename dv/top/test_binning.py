@@ -343,6 +343,8 @@ async def test_mode_toggle_backpressure(dut):
     seed = 909
     tb, physical, tables, views = await binning_bench(dut, seed, row=16, modes=0, timeout=20_000)
     binned_set = binned(physical, 256, 16)
+    views.send(views.phantom(256), 256, 16, False, new_calibration=True)
+    await tb.drain()
     a, b, c = views.phantom(256), views.textured(256), views.phantom(256)
     hold = 16
     stall = 48 * 3 * tb.config.BINS
@@ -362,7 +364,7 @@ async def test_mode_toggle_backpressure(dut):
     await check_modes(tb, 0)
     views.assert_good(bad_set(physical))
     headers = {tdata & 0xFFFFFFFF: cycle for cycle, tuser, tdata in tb.accepted_log if tuser}
-    for name, sent, earlier in (("B", views.sent[1], 256), ("C", views.sent[2], 256 + 64)):
+    for name, sent, earlier in (("B", views.sent[2], 512), ("C", views.sent[3], 512 + 64)):
         left = sum(1 for cycle in tb.pixel_cycles if cycle < headers[sent.number])
         tb.log.info("header of view %s: %d beats of the views before it still to leave", name,
                     earlier - left)
