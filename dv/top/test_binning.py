@@ -341,10 +341,12 @@ async def test_mode_toggle_backpressure(dut):
     stalled and the next view behind them. B must yield one beat a block, A and C one a pixel,
     in order and each with its trailer."""
     seed = 909
-    tb, physical, tables, views = await binning_bench(dut, seed, row=16, modes=0, timeout=20_000)
+    tb, physical, tables, views = await binning_bench(dut, seed, row=16, modes=0)
     binned_set = binned(physical, 256, 16)
     views.send(views.phantom(256), 256, 16, False, new_calibration=True)
     await tb.drain()
+    await tb.write(VIEW_CLOSE_TIMEOUT, 20_000)
+    tb.view_timeout = 20_000
     a, b, c = views.phantom(256), views.textured(256), views.phantom(256)
     hold = 16
     stall = 48 * 3 * tb.config.BINS
