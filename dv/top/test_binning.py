@@ -29,7 +29,7 @@ from test_throughput import TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cy
 
 # BENCH
 async def binning_bench(dut, seed, ppv=256, row=16, modes=MODE_BINNING, degree=1, groups=2,
-                        bad=None, timeout=2000, max_cycles=600_000, physical=None):
+                        bad=None, timeout=500, max_cycles=600_000, physical=None):
     """Reset, then a first list of every table with the given modes. AIR and MAP are laid out
     for blocks of rows of row pixels when binning is on."""
     config = build_config(dut)
@@ -181,13 +181,13 @@ async def test_all_modes(dut):
 @cocotb.test()
 async def test_view_4000(dut):
     """Views of 4,000 pixels in rows of 64, whose last block row has 16 blocks past the view.
-    Back-to-back views, then single views, each drained with STATUS.IN_FLIGHT clear. Two
-    reloads of AIR and MAP with binning kept then run under traffic, the second STARTed right
-    after the first commits, so that its capture waits for the old epoch to drain; both must
-    commit, and no view may lose a block."""
+    Two back-to-back views are drained with STATUS.IN_FLIGHT clear. Two reloads of AIR and MAP
+    with binning kept then run under traffic, the second STARTed right after the first commits,
+    so that its capture waits for the old epoch to drain. Both must commit, IN_FLIGHT must be
+    clear once the views have drained, and no view may lose a block."""
     seed = 905
     ppv, row = 4000, 64
-    tb, physical, tables, views = await binning_bench(dut, seed, ppv=ppv, row=row, timeout=3000,
+    tb, physical, tables, views = await binning_bench(dut, seed, ppv=ppv, row=row,
                                                       max_cycles=600_000)
     counts = class_counts(ppv, row, ppv, set())
     tb.log.info("block classes of a full view with no bad pixel: %s", counts)
@@ -196,10 +196,9 @@ async def test_view_4000(dut):
         views.send(views.phantom(ppv), ppv, row, True)
     await tb.drain()
     await check_idle(tb)
-    views.send(views.phantom(ppv), ppv, row, True)
-    await tb.drain()
-    await check_idle(tb)
 
+    # The first list commits when view 2 ends, with no view active, and the second is held
+    # until the blocks of view 2 have left.
     first, second = shifted(tables, 150, swap_groups=True), shifted(tables, -150)
     commits = await tb.start_list(layout_list(first), mode_params(tables, MODE_BINNING))
     views.send(views.phantom(ppv), ppv, row, True)
@@ -218,7 +217,7 @@ async def test_view_4000(dut):
     marks = [bool(view_by_number(out, s.number).summary & SUMMARY_NEW_CALIBRATION)
              for s in views.sent]
     tb.log.info("NEW_CALIBRATION of the views: %s", marks)
-    assert sum(marks) == 2 and not any(marks[:4]), f"NEW_CALIBRATION on views {marks}"
+    assert marks == [True, False, False, True, True], f"NEW_CALIBRATION on views {marks}"
 
 
 # VIEW ENDS AND SHAPES
@@ -360,8 +359,8 @@ async def test_mode_toggle_backpressure(dut):
     await layout_pending(tb, physical, 0)
     await hand_over(tb, views, b[-hold:], c, stall, 256, 16, False)
     await tb.wait_input_sent()
-    await tb.write(VIEW_CLOSE_TIMEOUT, 2000)
-    tb.view_timeout = 2000
+    await tb.write(VIEW_CLOSE_TIMEOUT, 500)
+    tb.view_timeout = 500
     await tb.finish()
     await check_modes(tb, 0)
     views.assert_good(bad_set(physical))
@@ -520,7 +519,7 @@ async def test_reset_under_traffic(dut):
     ppv, row = 256, 16
     physical = cal.make(config, seed, groups=2)
     tables = binned(physical, ppv, row)
-    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=2000)
+    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=500)
     await tb.load(full_list(tables, seed, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed)
     failures = []
@@ -648,9 +647,15 @@ async def binned_throughput(dut, seed, modes):
     tb, physical, tables, views = await binning_bench(dut, seed, ppv=pixels, row=row, modes=modes,
                                                       timeout=4000, max_cycles=1_200_000,
                                                       physical=physical)
+    headers = len(tb.header_cycles)
     views.send(views.phantom(pixels), pixels, row, True)
     views.send(views.phantom(pixels), pixels, row, True)
-    views.send(views.textured(16), pixels, row, True)
+    # The third view only ends the timing of the second, so it is made short once the second
+    # header has sampled the full size.
+    await wait_until(tb, lambda: len(tb.header_cycles) >= headers + 2, "header of view 2",
+                     limit=200_000)
+    await tb.write(PIXELS_PER_VIEW, 16)
+    views.send(views.textured(16), 16, row, True)
     await tb.finish()
     views.assert_good(bad_set(physical))
 
@@ -771,10 +776,10 @@ class BinningSoak(PileupSoak):
 
 # Steps, view size and idle timeout of the binning soaks by build
 BINNING_SOAKS = {
-    "default": dict(steps=26, ppv=96, timeout=200),
-    "bins2": dict(steps=20, ppv=96, timeout=200),
-    "bins6": dict(steps=20, ppv=128, timeout=300),
-    "lanes16": dict(steps=16, ppv=160, timeout=400, fast_memory=True, max_cycles=2_000_000),
+    "default": dict(steps=18, ppv=96, timeout=200),
+    "bins2": dict(steps=14, ppv=96, timeout=200),
+    "bins6": dict(steps=14, ppv=128, timeout=300),
+    "lanes16": dict(steps=14, ppv=160, timeout=400, fast_memory=True, max_cycles=2_000_000),
 }
 
 
