@@ -4,9 +4,11 @@ module pmd_log_table
 (
     input  logic [      7:0] mantissa_i,
     input  logic [      4:0] exponent_i,
+    input  logic [      2:0] members_i,
     output logic [     19:0] base_o,
     output logic [     11:0] slope_o,
-    output logic [LOG_W-1:0] exponent_term_o
+    output logic [LOG_W-1:0] exponent_term_o,
+    output logic [LOG_W-1:0] member_term_o
 );
 
   // MANTISSA TABLE
@@ -306,6 +308,16 @@ module pmd_log_table
       5'd29: exponent_term_o = 25'd21077707;
       5'd30: exponent_term_o = 25'd21804525;
       5'd31: exponent_term_o = 25'd22531342;
+    endcase
+  end
+
+  // MEMBER TABLE
+  always_comb begin
+    case (members_i)
+      3'd1: member_term_o = 25'd1453635;
+      3'd2: member_term_o = 25'd726817;
+      3'd3: member_term_o = 25'd301657;
+      default: member_term_o = 25'd0;
     endcase
   end
 

@@ -20,6 +20,10 @@ module pmd_log_unit
     input logic [FLUX_W-1:0] in_value_i,
     input tag_t              in_tag_i,
 
+    // The log of an entry of a block with 1 to 3 good members is raised by ln(4 / n). Any other
+    // value adds nothing, which is the default for an instance without blocks.
+    input logic [MEMBER_W-1:0] in_members_i = '0,
+
     // An entry with in_product_i set takes in_factor_i * in_gain_i instead of a log. The inputs
     // default to log entries, so that an instance without products may leave them open.
     input logic                     in_product_i = 1'b0,
@@ -78,6 +82,7 @@ module pmd_log_unit
   logic        [FRACTION_W-1:0] shift_fraction_q;
   tag_t                         shift_tag_q;
   logic                         shift_product_q;
+  logic        [  MEMBER_W-1:0] shift_members_q;
   logic signed [    DIFF_W-1:0] shift_factor_q;
   logic signed [    GAIN_W-1:0] shift_gain_q;
 
@@ -96,6 +101,7 @@ module pmd_log_unit
       shift_fraction_q <= normalized[FLUX_W-2-INDEX_W-:FRACTION_W];
       shift_tag_q      <= in_tag_i;
       shift_product_q  <= in_product_i;
+      shift_members_q  <= in_members_i;
       shift_factor_q   <= in_factor_i;
       shift_gain_q     <= in_gain_i;
     end
@@ -105,19 +111,23 @@ module pmd_log_unit
   logic [ BASE_W-1:0] table_base;
   logic [SLOPE_W-1:0] table_slope;
   logic [  LOG_W-1:0] table_exponent_term;
+  logic [  LOG_W-1:0] table_member_term;
 
   pmd_log_table u_table (
       .mantissa_i     (shift_index_q),
       .exponent_i     (shift_exponent_q),
+      .members_i      (shift_members_q),
       .base_o         (table_base),
       .slope_o        (table_slope),
-      .exponent_term_o(table_exponent_term)
+      .exponent_term_o(table_exponent_term),
+      .member_term_o  (table_member_term)
   );
 
   logic                         lookup_valid_q;
   logic        [    BASE_W-1:0] lookup_base_q;
   logic        [   SLOPE_W-1:0] lookup_slope_q;
   logic        [     LOG_W-1:0] lookup_exponent_term_q;
+  logic        [     LOG_W-1:0] lookup_member_term_q;
   logic        [FRACTION_W-1:0] lookup_fraction_q;
   tag_t                         lookup_tag_q;
   logic                         lookup_product_q;
@@ -137,6 +147,7 @@ module pmd_log_unit
       lookup_base_q          <= table_base;
       lookup_slope_q         <= table_slope;
       lookup_exponent_term_q <= table_exponent_term;
+      lookup_member_term_q   <= table_member_term;
       lookup_fraction_q      <= shift_fraction_q;
       lookup_tag_q           <= shift_tag_q;
       lookup_product_q       <= shift_product_q;
@@ -178,10 +189,12 @@ module pmd_log_unit
   end
 
   // A log product is below 2^28, and a signed product of the operand widths fits the kept width.
+  // The member term joins the table terms here, because this three-term sum is far shorter than
+  // the multiplier beside it.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       multiply_product_q <= product[PRODUCT_KEEP_W-1:0];
-      multiply_sum_q     <= lookup_exponent_term_q + LOG_W'(lookup_base_q);
+      multiply_sum_q     <= lookup_exponent_term_q + LOG_W'(lookup_base_q) + lookup_member_term_q;
       multiply_tag_q     <= lookup_tag_q;
     end
   end
@@ -227,6 +240,11 @@ module pmd_log_unit
   logic log_product_high;
   logic signed_product_high;
   // verilator lint_on UNUSEDSIGNAL
+  logic [LOG_W:0] log_bound;
+
+  // The rounded interpolation term is at most the slope.
+  assign log_bound = (LOG_W + 1)'(lookup_exponent_term_q) + (LOG_W + 1)'(lookup_base_q) +
+      (LOG_W + 1)'(lookup_member_term_q) + (LOG_W + 1)'(lookup_slope_q);
   assign log_product_high = |product[PRODUCT_W-1:LOG_PRODUCT_W];
   assign signed_product_high = product[PRODUCT_W-1:PRODUCT_KEEP_W-1] != '0 &&
       product[PRODUCT_W-1:PRODUCT_KEEP_W-1] != '1;
@@ -240,6 +258,11 @@ module pmd_log_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lookup_valid_q && lookup_product_q |-> !signed_product_high)
   else $error("signed product overflows its kept width");
+
+  a_log_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_valid_q && !lookup_product_q |-> !log_bound[LOG_W])
+  else $error("log with its member term overflows the log width");
 
   a_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(out_valid_o))

@@ -35,6 +35,24 @@ def reference_tables():
 T_TABLE, D_TABLE, E_TABLE = reference_tables()
 
 
+def member_terms():
+    """S[n] = round(ln(4 / n) * 2^20) for n = 1 to 3, and 0 for a full block or a pixel."""
+    decimal.getcontext().prec = 50
+    scale = decimal.Decimal(2) ** FRAC_W
+    terms = {n: _round_half_up((decimal.Decimal(4) / n).ln() * scale) for n in (1, 2, 3)}
+    assert terms == {1: 1453635, 2: 726817, 3: 301657}, terms
+    return terms
+
+
+S_TABLE = member_terms()
+BLOCK_MAX = (1 << 24) - 1
+
+
+def block_log_q20(n, members):
+    """L'(n) of a block with the given good members."""
+    return log_q20(n) + S_TABLE.get(members, 0)
+
+
 def rnd(value, shift):
     if shift == 0:
         return value
@@ -76,24 +94,10 @@ def stimulus():
     return edges + sample
 
 
-# TESTS
-@cocotb.test()
-async def test_model_exhaustive(dut):
-    """The formula is within 1 LSB of Q4.12 for every count from 1 to 2^20 - 1."""
-    n = np.arange(1, 1 << 20, dtype=np.int64)
-    worst = int(np.max(float_error_lsb(n, log_q20_array(n))))
-    dut._log.info("worst model error over 1 .. 2^20 - 1: %d LSB", worst)
-    assert worst <= 1
-
-
-@cocotb.test()
-async def test_log_unit(dut):
-    """Sampled counts and edges through the pipeline, with stalls and gaps."""
-    values = stimulus()
-    expected = [log_q20(v) for v in values]
+async def run_unit(dut, values, members, seed):
+    """Values through the pipeline with random stalls and gaps, each against L plus its member term."""
+    expected = [block_log_q20(v, m) for v, m in zip(values, members)]
     assert all(0 <= v < (1 << LOG_W) for v in expected)
-    worst = int(np.max(float_error_lsb(values, expected)))
-    assert worst <= 1, f"reference formula misses the bound by {worst} LSB"
 
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
@@ -101,12 +105,13 @@ async def test_log_unit(dut):
     dut.in_valid_i.value = 0
     dut.in_value_i.value = 0
     dut.in_tag_i.value = 0
+    dut.in_members_i.value = 0
     for _ in range(4):
         await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
-    control = random.Random(SEED)
+    control = random.Random(seed)
     sent = 0
     received = []
     predicted_next = None
@@ -127,10 +132,12 @@ async def test_log_unit(dut):
             dut.in_valid_i.value = 1
             dut.in_value_i.value = values[sent]
             dut.in_tag_i.value = sent
+            dut.in_members_i.value = members[sent]
             if advance:
                 sent += 1
         else:
             dut.in_valid_i.value = 0
+            dut.in_members_i.value = control.randrange(8)
         dut.advance_i.value = int(advance)
 
         if advance:
@@ -143,9 +150,47 @@ async def test_log_unit(dut):
             tag = int(dut.out_tag_o.value)
             value = int(dut.out_value_o.value)
             assert tag == len(received), f"result {len(received)} arrived with tag {tag}"
-            assert value == expected[tag], (f"L({values[tag]}) = {value}, formula gives {expected[tag]}")
+            assert value == expected[tag], (f"L({values[tag]}) with {members[tag]} members = {value}, "
+                                            f"formula gives {expected[tag]}")
             received.append(value)
+    return received, cycles
 
+
+# TESTS
+@cocotb.test()
+async def test_model_exhaustive(dut):
+    """The formula is within 1 LSB of Q4.12 for every count from 1 to 2^20 - 1."""
+    n = np.arange(1, 1 << 20, dtype=np.int64)
+    worst = int(np.max(float_error_lsb(n, log_q20_array(n))))
+    dut._log.info("worst model error over 1 .. 2^20 - 1: %d LSB", worst)
+    assert worst <= 1
+
+
+@cocotb.test()
+async def test_log_unit(dut):
+    """Sampled counts and edges through the pipeline, with stalls and gaps."""
+    values = stimulus()
+    expected = [log_q20(v) for v in values]
+    assert all(0 <= v < (1 << LOG_W) for v in expected)
+    worst = int(np.max(float_error_lsb(values, expected)))
+    assert worst <= 1, f"reference formula misses the bound by {worst} LSB"
+
+    received, cycles = await run_unit(dut, values, [0] * len(values), SEED)
     worst = int(np.max(float_error_lsb(values, received)))
     dut._log.info("%d counts checked, worst error %d LSB of Q4.12, %d cycles", len(received), worst, cycles)
     assert worst <= 1
+
+
+@cocotb.test()
+async def test_member_terms(dut):
+    """Block log inputs up to 2^24 - 1 with every member count, 0 to 4 and the unused 5 to 7."""
+    rng = random.Random(SEED + 1)
+    values = [1, 2, 3, (1 << 20) - 1, 4 * ((1 << 20) - 1), (1 << 22) - 1, 1 << 23, BLOCK_MAX - 1, BLOCK_MAX]
+    values += [rng.randint(1, BLOCK_MAX) for _ in range(3000)]
+    values += [rng.randint(1, 1 << rng.randint(1, 24)) for _ in range(1000)]
+    values = [v for v in values for _ in range(2)]
+    members = [k % 8 if k < 64 else rng.choice((0, 1, 2, 3, 4, 4, rng.randrange(8))) for k in range(len(values))]
+    received, cycles = await run_unit(dut, values, members, SEED + 2)
+    counts = {m: members.count(m) for m in range(8)}
+    dut._log.info("%d block logs checked in %d cycles, members %s", len(received), cycles, counts)
+    assert all(counts.values())
