@@ -1,4 +1,4 @@
-// Line integrals from window pixels through the shared log datapath, with charge-sharing products.
+// Line integrals of pixels and 2x2 blocks through the shared log datapath and its products.
 module pmd_log_norm
   import pmd_pkg::*;
 #(
@@ -16,7 +16,10 @@ module pmd_log_norm
 
     input  logic          in_valid_i,
     output logic          in_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // ROW_PIXELS and the wide bit are read only ahead of this stage.
     input  window_pixel_t in_data_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic        out_valid_o,
     input  logic        out_ready_i,
@@ -51,10 +54,11 @@ module pmd_log_norm
   localparam logic [ROUND_SHIFT-1:0] ROUND_HALF = ROUND_SHIFT'(1 << (ROUND_SHIFT - 1));
   localparam logic [GAIN_FRACTION_W-1:0] GAIN_HALF = GAIN_FRACTION_W'(1 << (GAIN_FRACTION_W - 1));
   localparam logic [X_W-1:0] X_FULL = '1;
-  localparam logic [WINDOW_COUNT_W-1:0] SHARE_FULL = '1;
+  localparam logic [BLOCK_COUNT_W-1:0] PIXEL_FULL = BLOCK_COUNT_W'((1 << WINDOW_COUNT_W) - 1);
+  localparam logic [BLOCK_COUNT_W-1:0] BLOCK_FULL = '1;
 
-  if (SHARE_W < WINDOW_COUNT_W + GAIN_FRACTION_W + 2) begin : g_share_narrow
-    $fatal(1, "charge-sharing sum narrower than the scaled count");
+  if (SHARE_W < BLOCK_COUNT_W + GAIN_FRACTION_W + 2) begin : g_share_narrow
+    $fatal(1, "charge-sharing sum narrower than the scaled block count");
   end
 
   // SLOT TAGS
@@ -74,6 +78,9 @@ module pmd_log_norm
     logic                      starved;
     logic                      empty;    // t = 0 on a corrected bin
     logic                      norm;     // flux-norm register of the view
+    logic                      block;    // clamp t to 24 bits instead of 22
+    logic                      blank;    // block with no good member, not padded
+    logic [MEMBER_W-1:0]       members;  // good members of a block, 0 for a pixel
     logic [WINDOW_COUNT_W-1:0] count;    // m of the bin, read when the edge product leaves
     pixel_tag_t                pixel;
   } slot_t;
@@ -108,9 +115,13 @@ module pmd_log_norm
   logic        [       2:0] corner_flight_q;  // operand, shift and lookup stages
   logic                     norm_select_q;
   gain_set_t                gains;
+  logic                     blank;
 
   assign correct = in_data_i.correct;
   assign gains   = gains_i[in_data_i.tag.epoch];
+
+  // A block without good members is bad, so its bins are forced to 0xFFFF without STARVED.
+  assign blank   = in_data_i.binned && in_data_i.members == '0 && !in_data_i.tag.flags[FLAG_PADDED];
 
   always_comb begin
     step = step_q;
@@ -156,10 +167,15 @@ module pmd_log_norm
     issue_slot         = '0;
     issue_slot.kind    = issue_kind;
     issue_slot.bin     = issue_bin;
-    issue_slot.starved = in_data_i.starved[issue_bin];
+    issue_slot.starved = in_data_i.starved[issue_bin] || blank;
     issue_slot.norm    = (issue_kind == SLOT_FLUX) ? !norm_select_q : norm_select_q;
+    issue_slot.block   = in_data_i.binned;
+    issue_slot.blank   = blank;
     issue_slot.count   = in_data_i.count[issue_bin];
     issue_slot.pixel   = in_data_i.tag;
+    if (in_data_i.binned && step >= STEP_FIRST_BIN) begin
+      issue_slot.members = in_data_i.members;
+    end
   end
 
   // A direct log slot waits while a corner product is in flight, because that bin's log slot
@@ -186,11 +202,14 @@ module pmd_log_norm
 
   // CHARGE-SHARING SUM
   // The edge product starts the sum at (m << 15) + 2^14, and the corner product completes
-  // t = usat22(sum >> 15), which enters the log datapath in place of an issue.
-  logic signed [       SHARE_W-1:0] share_sum_q;
-  logic signed [       SHARE_W-1:0] share_total;
-  logic        [WINDOW_COUNT_W-1:0] share_level;
-  slot_t                            reentry_slot;
+  // t = usat22(sum >> 15) for a pixel or usat24(sum >> 15) for a block, which enters the log
+  // datapath in place of an issue.
+  logic signed [      SHARE_W-1:0] share_sum_q;
+  logic signed [      SHARE_W-1:0] share_total;
+  logic                            share_block_high;
+  logic                            share_high;
+  logic        [BLOCK_COUNT_W-1:0] share_level;
+  slot_t                           reentry_slot;
 
   always_ff @(posedge clk_i) begin
     if (advance && next_valid && next_slot.kind == SLOT_EDGE) begin
@@ -200,20 +219,25 @@ module pmd_log_norm
 
   assign share_total = share_sum_q + SHARE_W'(next_product);
 
+  // A pixel below the 22-bit clamp has zeros in the two top bits of the block level.
+  assign share_block_high = share_total[SHARE_W-2:GAIN_FRACTION_W+BLOCK_COUNT_W] != '0;
+  assign share_high = share_block_high || (!next_slot.block &&
+      share_total[GAIN_FRACTION_W+WINDOW_COUNT_W+:BLOCK_COUNT_W-WINDOW_COUNT_W] != '0);
+
   always_comb begin
     if (share_total[SHARE_W-1]) begin
       share_level = '0;
-    end else if (share_total[SHARE_W-2:GAIN_FRACTION_W+WINDOW_COUNT_W] != '0) begin
-      share_level = SHARE_FULL;
+    end else if (share_high) begin
+      share_level = next_slot.block ? BLOCK_FULL : PIXEL_FULL;
     end else begin
-      share_level = share_total[GAIN_FRACTION_W+:WINDOW_COUNT_W];
+      share_level = share_total[GAIN_FRACTION_W+:BLOCK_COUNT_W];
     end
   end
 
   always_comb begin
     reentry_slot         = next_slot;
     reentry_slot.kind    = SLOT_BIN;
-    reentry_slot.empty   = share_level == '0;
+    reentry_slot.empty   = share_level == '0 && !next_slot.blank;
     reentry_slot.starved = next_slot.starved || share_level == '0;
   end
 
@@ -267,6 +291,7 @@ module pmd_log_norm
       .in_valid_i    (operand_valid_q),
       .in_value_i    (operand_q),
       .in_tag_i      (operand_slot_q),
+      .in_members_i  (operand_slot_q.members),
       .in_product_i  (operand_product_q),
       .in_factor_i   (operand_factor_q),
       .in_gain_i     (operand_gain_q),
@@ -496,6 +521,41 @@ module pmd_log_norm
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_bin |-> log_slot.bin == bin_expected_q)
   else $error("bin %0d left the log datapath out of order", log_slot.bin);
+
+  // BLOCKS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && !in_data_i.binned |-> in_data_i.members == MEMBER_W'(1))
+  else $error("pixel of a view without binning with %0d members", in_data_i.members);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && in_data_i.binned |-> in_data_i.members <= MEMBER_W'(4))
+  else $error("block with %0d members", in_data_i.members);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && in_data_i.binned && in_data_i.members != '0
+                   |-> !in_data_i.tag.bad && !in_data_i.tag.flags[FLAG_PADDED])
+  else $error("block with good members marked bad or padded");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && in_data_i.binned && in_data_i.members == '0
+                   |-> in_data_i.tag.bad != in_data_i.tag.flags[FLAG_PADDED])
+  else $error("block without good members neither bad nor padded");
+
+  // Without charge sharing the log input of a block is M, which is 0 only when every good member
+  // starved the bin.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   operand_valid_q && operand_slot_q.kind == SLOT_BIN &&
+                   operand_slot_q.members != '0 && !operand_slot_q.starved |-> operand_q != '0)
+  else $error("log taken of a zero block count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   operand_valid_q && operand_slot_q.kind == SLOT_BIN && operand_slot_q.block
+                   |-> operand_q < (FLUX_W'(1) << BLOCK_COUNT_W))
+  else $error("block log input above 24 bits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   log_bin && log_slot.blank |-> log_slot.starved && !log_slot.empty)
+  else $error("bin of a bad block not forced, or marked starved");
 
   // PROGRESS
   // A corrected pixel issues 2 * BINS + 2 slots around the return of up to BINS + 1 corner

@@ -9,14 +9,16 @@ module tb_log_norm
     input logic clk_i,
     input logic rst_ni,
 
-    // corrected pixels
-    input  logic                                    in_valid_i,
-    output logic                                    in_ready_o,
+    // corrected pixels, or the sums of a block
+    input  logic                                            in_valid_i,
+    output logic                                            in_ready_o,
     `PMD_TB_TAG_INPUTS(in),
-    input  logic                                    in_bad_i,
-    input  logic [          FLUX_W-1:0]             in_flux_i,
-    input  logic [        CFG.BINS-1:0]             in_starved_i,
-    input  logic [        CFG.BINS-1:0][CORR_W-1:0] in_count_i,
+    input  logic                                            in_bad_i,
+    input  logic [          FLUX_W-1:0]                     in_flux_i,
+    input  logic [        CFG.BINS-1:0]                     in_starved_i,
+    input  logic [        CFG.BINS-1:0][WINDOW_COUNT_W-1:0] in_count_i,
+    input  logic                                            in_binned_i,
+    input  logic [        MEMBER_W-1:0]                     in_members_i,
 
     // window differences of a pixel with charge sharing in effect
     input  logic                                    in_correct_i,
@@ -58,13 +60,12 @@ module tb_log_norm
     window_pixel.tag.bad     = in_bad_i;
     window_pixel.flux        = in_flux_i;
     window_pixel.correct     = in_correct_i;
-    window_pixel.members     = MEMBER_W'(1);
+    window_pixel.binned      = in_binned_i;
+    window_pixel.members     = in_members_i;
     window_pixel.starved     = in_starved_i;
+    window_pixel.count       = in_count_i;
     window_pixel.edge_diff   = in_edge_diff_i;
     window_pixel.corner_diff = in_corner_diff_i;
-    for (int unsigned b = 0; b < CFG.BINS; b++) begin
-      window_pixel.count[b] = WINDOW_COUNT_W'(in_count_i[b]);
-    end
   end
 
   always_comb begin

@@ -7,11 +7,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from pmd_model import arith
-from test_log import log_q20
+from test_log import S_TABLE, log_q20
 
 SEED = 7
 BINS = 4  # taken from the DUT at reset
 SEQ_W = 4  # taken from the DUT at reset
+COUNT_BITS = 22  # taken from the DUT at reset
 VIEW_PIXELS = 40
 TABLE_AIR = 1
 FLAG_REPLACED = 2
@@ -21,6 +22,11 @@ DIFF_W = 25
 GAIN_W = 16
 COUNT_MAX = (1 << 20) - 1
 SHARED_MAX = (1 << arith.SHARED_WIDTH) - 1
+FLAG_STARVED = 0
+FLAG_SATURATED = 1
+PAD_FLAGS = 1 << FLAG_PADDED
+BLOCK_MAX = (1 << 24) - 1
+DIFF_MAX = (1 << 24) - 1
 
 
 def rnd(v, s):
@@ -183,8 +189,9 @@ def sharing_model(view, pixel, air, flux_ref, gains, tally):
     return xs, flags
 
 
-def replaced_rows(pixels, xs, flags, bad):
-    """Bad-pixel replacement of the reference model, one row at a time."""
+def replaced_rows(pixels, xs, flags):
+    """Bad-pixel replacement of the reference model, one row at a time, with the bad bit of each
+    beat. A pad's values are None, because no stage defines them, and stay None."""
     result = []
     start = 0
     for k, pixel in enumerate(pixels):
@@ -192,11 +199,149 @@ def replaced_rows(pixels, xs, flags, bad):
             continue
         row = range(start, k + 1)
         padded = [bool((pixels[i]["flags"] >> FLAG_PADDED) & 1) for i in row]
-        values, replace_flags = arith.replace_row([xs[i] for i in row],
-                                                  [bool(bad[pixels[i]["index"]]) for i in row], padded)
-        result += [(v, flags[i] | f) for i, v, f in zip(row, values, replace_flags)]
+        values, replace_flags = arith.replace_row([xs[i] or [0] * BINS for i in row],
+                                                  [bool(pixels[i]["bad"]) for i in row], padded)
+        result += [(v if xs[i] is not None else None, flags[i] | f)
+                   for i, v, f in zip(row, values, replace_flags)]
         start = k + 1
     return result
+
+
+# 2X2 BLOCKS
+def block_model(view, block, air, flux_ref, gains, tally):
+    """Line values and flags of one block from the formulas of 2x2 binning, Logarithm and
+    Normalization and clamps. A PADDED block gives None for its values."""
+    flags = block["flags"]
+    n = block["members"]
+    tally[f"members {n}, correct {block['correct']}"] += 1
+    if n == 0:
+        if flags == PAD_FLAGS:
+            tally["padded"] += 1
+            return None, flags
+        tally["bad"] += 1
+        return [0xFFFF] * BINS, flags
+    norm = log_q20(max(view["flux"], 1)) - log_q20(flux_ref)
+    edge_gains, corner_gains = gains
+    xs = []
+    empty = False
+    for b in range(BINS):
+        total = block["count"][b]
+        tally["count at 4 * (2^20 - 1)"] += total == 4 * COUNT_MAX
+        if block["correct"]:
+            edge_diff = block["edge_diff"][b]
+            corner_diff = block["corner_diff"][b]
+            tally["difference within 16 of 2^24"] += max(abs(edge_diff), abs(corner_diff)) > DIFF_MAX - 16
+            raw = total + rnd(edge_gains[b] * edge_diff + corner_gains[b] * corner_diff, 15)
+            for name, hit in (("t above 2^24 - 1", raw > BLOCK_MAX), ("t at 2^24 - 1", raw == BLOCK_MAX),
+                              ("t below 0", raw < 0), ("t at 0", raw == 0), ("t at 1", raw == 1)):
+                tally[name] += hit
+            t = min(max(raw, 0), BLOCK_MAX)
+        else:
+            t = total
+        empty = empty or t == 0
+        if block["starved"][b] or t == 0:
+            xs.append(0xFFFF)
+            continue
+        v = (air[b] << 8) - (log_q20(t) + S_TABLE.get(n, 0)) + norm
+        xs.append(min(max(rnd(v, 8), 0), 0xFFFF))
+    if empty:
+        flags |= 1 << FLAG_STARVED
+    return xs, flags
+
+
+def solve_differences(rng, total, target, edge_gain, corner_gain):
+    """DE and DC of one bin for which total + rnd(KE * DE + KC * DC, 15) == target, or None."""
+    if corner_gain == 0:
+        return None
+    scaled = (target - total) << 15
+    for _ in range(50):
+        edge_diff = rng.randint(-DIFF_MAX, DIFF_MAX)
+        guess = (scaled - edge_gain * edge_diff) // corner_gain
+        for corner_diff in range(guess - 2, guess + 3):
+            if abs(corner_diff) > DIFF_MAX:
+                continue
+            if total + rnd(edge_gain * edge_diff + corner_gain * corner_diff, 15) == target:
+                return edge_diff, corner_diff
+    return None
+
+
+def block_bin(rng, n, correct, edge_gain, corner_gain):
+    """M, DE and DC of one bin of a block with n >= 1 good members."""
+    top = n * COUNT_MAX
+    if not correct:
+        total = rng.choice((0, 1, rng.randint(1, 30), rng.randint(1, top), top, top))
+        return total, 0, 0
+    style = rng.choice(("random", "extreme", "extreme", "top", "top", "bottom", "bottom", "flat"))
+    if style == "top":
+        total = rng.randint(top // 2, top)
+        found = solve_differences(rng, total, BLOCK_MAX + rng.choice((-1, 0, 0, 1, 2)), edge_gain,
+                                  corner_gain)
+        if found is not None:
+            return (total,) + found
+    if style == "bottom":
+        total = rng.randint(1, top)
+        found = solve_differences(rng, total, rng.choice((-1, 0, 0, 1)), edge_gain, corner_gain)
+        if found is not None:
+            return (total,) + found
+    if style == "flat":
+        return rng.randint(1, top), 0, 0
+    if style == "extreme":
+        return (rng.choice((0, 1, top, top)), rng.choice((DIFF_MAX, -DIFF_MAX, DIFF_MAX - 1)),
+                rng.choice((DIFF_MAX, -DIFF_MAX, -DIFF_MAX + 1)))
+    return rng.randint(0, top), rng.randint(-DIFF_MAX, DIFF_MAX), rng.randint(-DIFF_MAX, DIFF_MAX)
+
+
+def make_block_view(rng, max_blocks, gains):
+    """One binned view as the block formation hands it on: BW * BH blocks, the last few of them
+    sometimes padded."""
+    width = rng.randint(1, 6)
+    height = rng.randint(1, max(1, max_blocks // width))
+    count = width * height
+    pads = rng.choice((0, 0, rng.randint(1, width)))
+    correct = int(rng.random() < 0.6)
+    edge_gains, corner_gains = gains
+    view = {"epoch": 0, "flux": rng.choice([0, 1, rng.randint(1, 1 << 32) - 1, rng.randint(1, 5000)]),
+            "pixels": [], "correct": correct, "binned": 1}
+    for k in range(count):
+        n = 0 if k >= count - pads else rng.choice((0, 1, 2, 3, 4, 4, 4))
+        block = {"index": k, "row_end": int(k % width == width - 1), "view_first": int(k == 0),
+                 "view_last": int(k == count - 1), "seq": rng.randint(0, (1 << SEQ_W) - 1),
+                 "binned": 1, "correct": correct, "members": n, "count": [0] * BINS,
+                 "edge_diff": [0] * BINS, "corner_diff": [0] * BINS, "starved": [0] * BINS}
+        if n == 0:
+            padded = k >= count - pads or rng.random() < 0.3
+            block["flags"] = PAD_FLAGS if padded else 0
+            block["bad"] = int(not padded)
+        else:
+            for b in range(BINS):
+                total, edge_diff, corner_diff = block_bin(rng, n, correct, edge_gains[b], corner_gains[b])
+                block["count"][b] = total
+                if correct:
+                    block["edge_diff"][b] = edge_diff
+                    block["corner_diff"][b] = corner_diff
+                # every good member starved the bin, which a zero sum implies
+                block["starved"][b] = 1 if total == 0 else int(rng.random() < 0.05)
+            flags = (1 << FLAG_SATURATED) if rng.random() < 0.2 else 0
+            flags |= (1 << FLAG_REPLACED) if n < 4 else 0
+            flags |= (1 << FLAG_STARVED) if any(block["starved"]) else 0
+            block["flags"] = flags
+            block["bad"] = 0
+        view["pixels"].append(block)
+    return view
+
+
+def make_mixed_views(rng, count, max_ppv, gains, bad):
+    """Binned views mixed with views of pixels, with and without charge sharing."""
+    views = []
+    for _ in range(count):
+        epoch = rng.randint(0, 1)
+        if rng.random() < 0.6:
+            view = make_block_view(rng, max_ppv, gains[epoch])
+        else:
+            view = make_sharing_views(rng, 1, max_ppv, gains, bad)[0]
+        view["epoch"] = epoch
+        views.append(view)
+    return views
 
 
 def make_views(rng, count, max_ppv):
@@ -226,15 +371,16 @@ def make_views(rng, count, max_ppv):
 
 
 async def reset(dut):
-    global BINS, SEQ_W
+    global BINS, SEQ_W, COUNT_BITS
     BINS = len(dut.in_starved_i)
     SEQ_W = len(dut.in_seq_i)
+    COUNT_BITS = len(dut.in_count_i) // BINS
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     for name in ("in_valid_i", "out_ready_i", "table_write_valid_i", "in_index_i", "in_row_end_i",
                  "in_view_first_i", "in_view_last_i", "in_epoch_i", "in_flags_i", "in_bad_i", "in_seq_i",
                  "in_flux_i", "in_starved_i", "in_count_i", "in_correct_i", "in_edge_diff_i",
-                 "in_corner_diff_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i",
+                 "in_corner_diff_i", "in_binned_i", "in_members_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i",
                  "select_air_i", "flux_ref_i", "edge_gain_i", "corner_gain_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
@@ -270,17 +416,20 @@ def drive_pixel(dut, view, p):
     dut.in_seq_i.value = p["seq"]
     dut.in_flux_i.value = view["flux"] if p["view_first"] else 0
     dut.in_starved_i.value = sum(s << b for b, s in enumerate(p["starved"]))
-    dut.in_count_i.value = sum(c << (20 * b) for b, c in enumerate(p["count"]))
+    dut.in_count_i.value = sum(c << (COUNT_BITS * b) for b, c in enumerate(p["count"]))
+    dut.in_binned_i.value = p.get("binned", 0)
+    dut.in_members_i.value = p.get("members", 1)
     dut.in_correct_i.value = p.get("correct", 0)
     dut.in_edge_diff_i.value = pack_signed(p.get("edge_diff", [0] * BINS), DIFF_W)
     dut.in_corner_diff_i.value = pack_signed(p.get("corner_diff", [0] * BINS), DIFF_W)
 
 
 async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wait_row_end=False,
-                    sharing=None):
-    """Views through both stages against a model: the formulas of this file, or with sharing set
-    (a dict that collects the clamp tally) charge-sharing views against the reference model."""
-    rng = random.Random(SEED + (1 if sharing is not None else 0))
+                    sharing=None, blocks=None):
+    """Views through both stages against a model: the formulas of this file, with sharing set
+    (a dict that collects the clamp tally) charge-sharing views against the reference model, or
+    with blocks set (a dict that collects the block cases) binned views mixed with pixel views."""
+    rng = random.Random(SEED + (1 if sharing is not None else 2 if blocks is not None else 0))
     await reset(dut)
     sel_air = [0, 1]
     sel_bad = [1, 0]
@@ -289,31 +438,40 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
     dut.flux_ref_i.value = flux_ref[0] | (flux_ref[1] << 32)
     air, bad = await load_tables(dut, rng, max_ppv)
     gains = [([0] * BINS, [0] * BINS)] * 2
-    if sharing is not None:
+    if sharing is not None or blocks is not None:
         gains = [random_gains(rng, e) for e in range(2)]
     dut.edge_gain_i.value = pack_signed(gains[0][0] + gains[1][0], GAIN_W)
     dut.corner_gain_i.value = pack_signed(gains[0][1] + gains[1][1], GAIN_W)
 
-    if sharing is None:
+    if blocks is not None:
+        views = make_mixed_views(rng, views_count, max_ppv, gains, [bad[sel_bad[e]] for e in range(2)])
+    elif sharing is None:
         views = make_views(rng, views_count, max_ppv)
     else:
         views = make_sharing_views(rng, views_count, max_ppv, gains, [bad[sel_bad[e]] for e in range(2)])
     for v in views:
         for p in v["pixels"]:
-            p["bad"] = bad[sel_bad[v["epoch"]]][p["index"]]
+            if not p.get("binned"):
+                p["bad"] = bad[sel_bad[v["epoch"]]][p["index"]]
     stream = [(v, p) for v in views for p in v["pixels"]]
     expected_line = []
     expected = []
     for v in views:
         e = v["epoch"]
-        if sharing is None:
+        if v.get("binned"):
+            lines = [block_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e], blocks)
+                     for p in v["pixels"]]
+        elif sharing is None and blocks is None:
+            lines = None
             xs = [line_model(v, p, air[sel_air[e]], flux_ref[e]) for p in v["pixels"]]
             replaced = badpix_model(v["pixels"], xs, bad[sel_bad[e]])
         else:
-            lines = [sharing_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e], sharing)
+            lines = [sharing_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e],
+                                   sharing if sharing is not None else blocks)
                      for p in v["pixels"]]
+        if lines is not None:
             xs = [x for x, _ in lines]
-            replaced = replaced_rows(v["pixels"], xs, [f for _, f in lines], bad[sel_bad[e]])
+            replaced = replaced_rows(v["pixels"], xs, [f for _, f in lines])
         expected_line += xs
         for (x, flags), p in zip(replaced, v["pixels"]):
             expected.append((p, e, x, flags))
@@ -345,7 +503,8 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
             accept_cycles.append(cycles)
         if int(dut.line_valid_o.value) and int(dut.line_ready_o.value):
             xs = [(int(dut.line_x_o.value) >> (16 * b)) & 0xFFFF for b in range(BINS)]
-            assert xs == expected_line[mid], f"line pixel {mid}: {xs} != {expected_line[mid]}"
+            if expected_line[mid] is not None:
+                assert xs == expected_line[mid], f"line pixel {mid}: {xs} != {expected_line[mid]}"
             mid += 1
         if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
             p, e, x, flags = expected[got]
@@ -358,7 +517,8 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
             assert int(dut.out_seq_o.value) == p["seq"]
             out_flags = int(dut.out_flags_o.value)
             assert out_flags == flags, f"pixel {got}: flags {out_flags:#x} != {flags:#x}"
-            assert xs == x, f"pixel {got} (index {p['index']}): {xs} != {x}"
+            if x is not None:
+                assert xs == x, f"pixel {got} (index {p['index']}): {xs} != {x}"
             got += 1
         await RisingEdge(dut.clk_i)
     dut._log.info("%d pixels in %d views checked in %d cycles", got, len(views), cycles)
@@ -395,3 +555,43 @@ async def test_charge_sharing(dut):
     await run_chain(dut, 80, 70, 40, VIEW_PIXELS, sharing=tally)
     dut._log.info("charge-sharing sums: %s", tally)
     assert all(tally.values()), f"a clamp case was never driven: {tally}"
+
+
+BLOCK_CASES = [f"members {n}, correct {c}" for n in range(5) for c in (0, 1)] + [
+    "padded", "bad", "count at 4 * (2^20 - 1)", "difference within 16 of 2^24", "t above 2^24 - 1",
+    "t at 2^24 - 1", "t below 0", "t at 0", "t at 1"]
+
+
+def block_tally():
+    return dict.fromkeys(BLOCK_CASES + ["top clamp", "top value", "bottom clamp"], 0)
+
+
+@cocotb.test()
+async def test_blocks(dut):
+    """Blocks of every member count, with and without charge sharing, mixed with pixel views under
+    input gaps and output backpressure."""
+    tally = block_tally()
+    await run_chain(dut, 75, 65, 60, VIEW_PIXELS, blocks=tally)
+    dut._log.info("block cases: %s", tally)
+    missing = [name for name in BLOCK_CASES if not tally[name]]
+    assert not missing, f"block cases never driven: {missing}"
+
+
+@cocotb.test()
+async def test_blocks_back_to_back(dut):
+    """Blocks and pixels back to back with no stall: a beat is taken every BINS cycles, or
+    3 * BINS with charge sharing, plus two cycles on a view's first beat."""
+    tally = block_tally()
+    views, accept = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally)
+    stream = [p for v in views for p in v["pixels"]]
+    checked = 0
+    for k in range(1, len(stream)):
+        if stream[k].get("correct", 0) != stream[k - 1].get("correct", 0):
+            continue
+        gap = accept[k] - accept[k - 1]
+        want = BINS * (3 if stream[k].get("correct") else 1) + (2 if stream[k]["view_first"] else 0)
+        assert gap == want, f"beat {k} accepted {gap} cycles after the previous, expected {want}"
+        checked += 1
+    blocks = sum(1 for p in stream if p.get("binned"))
+    dut._log.info("%d gaps checked over %d beats, %d of them blocks", checked, len(stream), blocks)
+    assert checked > len(stream) // 2 and blocks > len(stream) // 4
