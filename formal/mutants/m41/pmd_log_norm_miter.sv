@@ -155,6 +155,7 @@ module pmd_log_norm_miter
     `PMD_CORRESPOND(gold.u_log_unit.shift_fraction_q == mutant.u_log_unit.shift_fraction_q)
     `PMD_CORRESPOND(gold.u_log_unit.shift_tag_q == mutant.u_log_unit.shift_tag_q)
     `PMD_CORRESPOND(gold.u_log_unit.shift_product_q == mutant.u_log_unit.shift_product_q)
+    `PMD_CORRESPOND(gold.u_log_unit.shift_members_q == mutant.u_log_unit.shift_members_q)
     `PMD_CORRESPOND(gold.u_log_unit.shift_factor_q == mutant.u_log_unit.shift_factor_q)
     `PMD_CORRESPOND(gold.u_log_unit.shift_gain_q == mutant.u_log_unit.shift_gain_q)
     `PMD_CORRESPOND(!gold.u_log_unit.shift_valid_q ||
@@ -167,6 +168,7 @@ module pmd_log_norm_miter
     `PMD_CORRESPOND(gold.u_log_unit.lookup_fraction_q == mutant.u_log_unit.lookup_fraction_q)
     `PMD_CORRESPOND(gold.u_log_unit.lookup_tag_q == mutant.u_log_unit.lookup_tag_q)
     `PMD_CORRESPOND(gold.u_log_unit.lookup_product_q == mutant.u_log_unit.lookup_product_q)
+    `PMD_CORRESPOND(gold.u_log_unit.lookup_member_term_q == mutant.u_log_unit.lookup_member_term_q)
     `PMD_CORRESPOND(gold.u_log_unit.lookup_factor_q == mutant.u_log_unit.lookup_factor_q)
     `PMD_CORRESPOND(gold.u_log_unit.lookup_gain_q == mutant.u_log_unit.lookup_gain_q)
     `PMD_CORRESPOND(!gold.u_log_unit.lookup_valid_q ||
