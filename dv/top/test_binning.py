@@ -777,9 +777,9 @@ class BinningSoak(PileupSoak):
 # Steps, view size and idle timeout of the binning soaks by build
 BINNING_SOAKS = {
     "default": dict(steps=18, ppv=96, timeout=200),
-    "bins2": dict(steps=14, ppv=96, timeout=200),
-    "bins6": dict(steps=14, ppv=128, timeout=300),
-    "lanes16": dict(steps=14, ppv=160, timeout=400, fast_memory=True, max_cycles=2_000_000),
+    "bins2": dict(steps=20, ppv=96, timeout=200),
+    "bins6": dict(steps=20, ppv=128, timeout=300),
+    "lanes16": dict(steps=16, ppv=160, timeout=400, fast_memory=True, max_cycles=2_000_000),
 }
 
 
