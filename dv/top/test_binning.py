@@ -205,8 +205,12 @@ async def test_view_4000(dut):
     await tb.wait_commit(commits, limit=120_000)
     await tb.wait_list_end(limit=20_000)
     commits = await tb.start_list(layout_list(second), mode_params(tables, MODE_BINNING))
+    headers = len(tb.header_cycles)
     views.send(views.phantom(ppv), ppv, row, True)
-    views.send(views.phantom(ppv), ppv, row, True)
+    # a short last view, which only has to show the second commit
+    await wait_until(tb, lambda: len(tb.header_cycles) > headers, "header of view 4", limit=40_000)
+    await tb.write(PIXELS_PER_VIEW, 256)
+    views.send(views.phantom(256), 256, row, True)
     await tb.wait_commit(commits, limit=120_000)
     await tb.wait_list_end(limit=20_000)
     await tb.drain()
