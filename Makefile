@@ -135,11 +135,12 @@ $(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/f
 $(eval $(call sv_unit,unit.ram_wrappers.read_x,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS +define+PMD_MACRO_READ_X))
 $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotator_check,formal/rotator/files.f,1,+define+PMD_LANES=$(lanes))))
 
-# Neighbour unit: default, a small ROW_MAX, BINS 2, and a reset test from random state
+# Neighbour and binning units in series: default, a small ROW_MAX, BINS 2, and the reset tests from
+# random state
 $(eval $(call cocotb_unit,unit.neighbour,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,))
 $(eval $(call cocotb_unit,unit.neighbour.row8,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_ROW_MAX=8))
 $(eval $(call cocotb_unit,unit.neighbour.bins2,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_BINS=2 +define+PMD_LANES=4))
-$(eval $(call cocotb_run,unit.neighbour.random_start,tb_neighbour,-f dv/unit/neighbour/files.f,test_neighbour_unit,$(CURDIR)/dv/unit/neighbour:$(DV_PYTHONPATH),reset_mid_traffic,1,$(call sim_random_state,7,pmd_neighbour)))
+$(eval $(call cocotb_run,unit.neighbour.random_start,tb_neighbour,-f dv/unit/neighbour/files.f,test_neighbour_unit,$(CURDIR)/dv/unit/neighbour:$(DV_PYTHONPATH),reset_mid_traffic|binning_reset,1,$(call sim_random_state,7,pmd_neighbour) $(call sim_random_state,7,pmd_binning)))
 
 # TOP-LEVEL TESTS
 TOP_TEST_FILES := dv/top/tests.mk $(sort $(wildcard dv/top/tests_*.mk))

@@ -3,8 +3,12 @@ from bisect import bisect_right
 from pmd_model import arith
 
 # Deadline of a pixel held for charge sharing, in cycles with the output ready: its delay after
-# the release and its gap after the pixel before, as Run-time modes in the specification states.
-RELEASE_DELAY = 9
+# the release and its gap after the pixel before, as Run-time modes in the specification states
+# for the neighbour unit. The binning unit's output register follows it in the pair under test and
+# adds one cycle to the delay. It delays the pixel before by as much, so the gap stays.
+NEIGHBOUR_DELAY = 9
+BINNING_REGISTER = 1
+RELEASE_DELAY = NEIGHBOUR_DELAY + BINNING_REGISTER
 RELEASE_GAP = 6
 
 
@@ -19,7 +23,7 @@ def release_window(p, row_pixels, ppv):
 
 
 class ReleaseChecker:
-    """Holds every pixel between the window bounds of its view.
+    """Holds every output between the window bounds of its view.
 
     A pixel may leave only in a cycle after the arrival of its earliest point. The arrival of its
     latest point releases it, and from there it must leave within a delay, counted in cycles with
@@ -30,6 +34,13 @@ class ReleaseChecker:
     is checked. A missed deadline goes into misses, apart from the other errors. A due pixel must
     also have left before the input has been idle with the output ready for quiet_limit cycles
     in a row. Indices are global, counted over every pixel sent since reset.
+
+    An output is keyed by its pixel index, or by any other key for a block, which has its bounds
+    and the pixel at whose arrival it enters, and no deadline. A pixel that follows a binned view
+    gives its gate, the key of that view's last block. The pair holds the next view's pixels while
+    it forms and sends the blocks, so such a pixel is held to a deadline only when the arrival
+    that releases it comes after its gate has left. A pixel that leaves right after a block has
+    no gap bound for the same reason.
     """
 
     def __init__(self, quiet_limit, pass_delay=None):
@@ -46,36 +57,57 @@ class ReleaseChecker:
         self.late = set()
         self.misses = []
         self.timed = 0
+        self.entries = {}
+        self.untimed = set()
+        self.gates = {}
+        self.left = {}
 
-    def expect(self, index, earliest=None, latest=None, held=False):
-        self.bounds[index] = (index if earliest is None else earliest,
-                              index if latest is None else latest)
+    def expect(self, key, earliest=None, latest=None, held=False, entry=None, timed=True,
+               gate=None):
+        self.bounds[key] = (key if earliest is None else earliest,
+                            key if latest is None else latest)
+        self.entries.setdefault(key if entry is None else entry, []).append(key)
         if held:
-            self.held.add(index)
+            self.held.add(key)
+        if not timed:
+            self.untimed.add(key)
+        if gate is not None:
+            self.gates[key] = gate
 
-    def expect_view(self, base, row_pixels, ppv, correct):
+    def expect_view(self, base, row_pixels, ppv, correct, gate=None):
         for p in range(ppv):
             if correct:
                 earliest, latest = release_window(p, row_pixels, ppv)
-                self.expect(base + p, base + earliest, base + latest, held=True)
+                self.expect(base + p, base + earliest, base + latest, held=True, gate=gate)
             else:
-                self.expect(base + p)
+                self.expect(base + p, gate=gate)
 
     def arrive(self, index, cycle):
         self.arrived[index] = cycle
-        self.inside.append(index)
+        self.inside += self.entries.pop(index, [])
 
-    def leave(self, index, cycle):
-        """Errors of a pixel that leaves in this cycle."""
-        earliest, _ = self.bounds[index]
-        if index in self.inside:
-            self.inside.remove(index)
-        self.last_leave = cycle
-        if self.pass_delay is not None:
+    def gated(self, key):
+        """Whether the key follows a binned view whose last block left after its release."""
+        gate = self.gates.get(key)
+        if gate is None:
+            return False
+        _, latest = self.bounds[key]
+        release = self.arrived.get(latest)
+        return gate not in self.left or (release is not None and release <= self.left[gate])
+
+    def leave(self, key, cycle):
+        """Errors of an output that leaves in this cycle."""
+        name = key if isinstance(key, str) else f"pixel {key}"
+        earliest, _ = self.bounds[key]
+        if key in self.inside:
+            self.inside.remove(key)
+        if self.limits(key) is not None and not self.gated(key):
             self.timed += 1
+        self.last_leave = None if key in self.untimed else cycle
+        self.left[key] = cycle
         arrived = self.arrived.get(earliest)
         if arrived is None or arrived >= cycle:
-            return [f"pixel {index} left at cycle {cycle} before pixel {earliest} had arrived"]
+            return [f"{name} left at cycle {cycle} before pixel {earliest} had arrived"]
         return []
 
     def ready_after(self, cycle, count):
@@ -83,19 +115,21 @@ class ReleaseChecker:
         position = bisect_right(self.ready_cycles, cycle) + count - 1
         return self.ready_cycles[position] if position < len(self.ready_cycles) else None
 
-    def limits(self, index):
-        """(delay, gap) of the pixel in ready cycles, None while the pass delay is unknown."""
-        if self.pass_delay is None:
+    def limits(self, key):
+        """(delay, gap) of the output in ready cycles, None while the pass delay is unknown and
+        for a block."""
+        if self.pass_delay is None or key in self.untimed:
             return None
-        if index in self.held:
+        if key in self.held:
             return RELEASE_DELAY, RELEASE_GAP
         return self.pass_delay, 1
 
-    def deadline(self, index):
-        """(cycle by which the pixel must have left, why), None while it cannot be told yet."""
-        _, latest = self.bounds[index]
-        limits = self.limits(index)
-        if limits is None or latest not in self.arrived:
+    def deadline(self, key):
+        """(cycle by which the output must have left, why), None while it cannot be told yet and
+        for an output without a deadline."""
+        _, latest = self.bounds[key]
+        limits = self.limits(key)
+        if limits is None or latest not in self.arrived or self.gated(key):
             return None
         delay, gap = limits
         release = self.arrived[latest]
@@ -132,11 +166,12 @@ class ReleaseChecker:
         if self.quiet < self.quiet_limit:
             return []
         errors = []
-        for index in self.inside:
-            _, latest = self.bounds[index]
-            if latest in self.arrived and index not in self.flagged:
-                self.flagged.add(index)
-                errors.append(f"pixel {index} still held at cycle {cycle}, {self.quiet} idle cycles "
+        for key in self.inside:
+            _, latest = self.bounds[key]
+            if latest in self.arrived and key not in self.flagged:
+                self.flagged.add(key)
+                name = key if isinstance(key, str) else f"pixel {key}"
+                errors.append(f"{name} still held at cycle {cycle}, {self.quiet} idle cycles "
                               f"after pixel {latest} arrived at cycle {self.arrived[latest]}")
         return errors
 
@@ -148,6 +183,10 @@ class ReleaseChecker:
         self.flagged.clear()
         self.ready_cycles.clear()
         self.late.clear()
+        self.entries.clear()
+        self.untimed.clear()
+        self.gates.clear()
+        self.left.clear()
         self.last_leave = None
         self.quiet = 0
 

@@ -1,4 +1,4 @@
-// Neighbour unit testbench wrapper with the top level's payload types and flat ports for cocotb.
+// Testbench wrapper of the neighbour and binning units in series, with flat ports for cocotb.
 module tb_neighbour
   import pmd_pkg::*;
 #(
@@ -28,10 +28,11 @@ module tb_neighbour
     input  logic                                    in_bad_i,
     input  logic [          FLAG_W-1:0]             in_flags_i,
     input  logic [          FLUX_W-1:0]             in_flux_i,
+    input  logic [column_width(CFG):0]              in_row_pixels_i,
     input  logic [        CFG.BINS-1:0]             in_starved_i,
     input  logic [        CFG.BINS-1:0][CORR_W-1:0] in_count_i,
 
-    // window pixels
+    // window pixels and blocks
     output logic                                    out_valid_o,
     input  logic                                    out_ready_i,
     output logic [  seq_width(CFG)-1:0]             out_seq_o,
@@ -44,12 +45,19 @@ module tb_neighbour
     output logic                                    out_bad_o,
     output logic [          FLAG_W-1:0]             out_flags_o,
     output logic [          FLUX_W-1:0]             out_flux_o,
+    output logic [column_width(CFG):0]              out_row_pixels_o,
+    output logic                                    out_binned_o,
     output logic                                    out_correct_o,
     output logic [        MEMBER_W-1:0]             out_members_o,
     output logic [        CFG.BINS-1:0]             out_starved_o,
     output logic [        CFG.BINS-1:0][ WINDOW_COUNT_W-1:0] out_count_o,
     output logic [        CFG.BINS-1:0][DIFF_W-1:0] out_edge_diff_o,
     output logic [        CFG.BINS-1:0][DIFF_W-1:0] out_corner_diff_o,
+
+    // in-flight change of each block
+    output logic                                    merge_valid_o,
+    output logic                                    merge_epoch_o,
+    output logic signed [FLIGHT_DELTA_W-1:0]        merge_delta_o,
 
     // epoch records: the mode and BAD select of each epoch, and a fill for every other field
     input logic [1:0][             MODE_W-1:0] modes_i,
@@ -74,6 +82,7 @@ module tb_neighbour
 
   // INPUT PACKING
   corr_pixel_t         in_pixel;
+  window_pixel_t       window_pixel;
   window_pixel_t       out_pixel;
   pmd_params_t   [1:0] params;
   pmd_select_t   [1:0] select;
@@ -91,6 +100,7 @@ module tb_neighbour
     in_pixel.tag.bad        = in_bad_i;
     in_pixel.tag.flags      = in_flags_i;
     in_pixel.flux           = in_flux_i;
+    in_pixel.row_pixels     = in_row_pixels_i;
     in_pixel.starved        = in_starved_i;
     in_pixel.count          = in_count_i;
   end
@@ -111,7 +121,10 @@ module tb_neighbour
     table_write.data     = table_data_i;
   end
 
-  // UNIT
+  // UNITS
+  logic window_valid;
+  logic window_ready;
+
   pmd_neighbour #(
       .CFG           (CFG),
       .corr_pixel_t  (corr_pixel_t),
@@ -123,13 +136,31 @@ module tb_neighbour
       .in_valid_i         (in_valid_i),
       .in_ready_o         (in_ready_o),
       .in_data_i          (in_pixel),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_data_o         (out_pixel),
+      .out_valid_o        (window_valid),
+      .out_ready_i        (window_ready),
+      .out_data_o         (window_pixel),
       .params_i           (params),
       .select_i           (select),
       .table_write_valid_i(table_write_valid_i),
       .table_write_i      (table_write)
+  );
+
+  pmd_binning #(
+      .CFG           (CFG),
+      .window_pixel_t(window_pixel_t)
+  ) u_binning (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (window_valid),
+      .in_ready_o   (window_ready),
+      .in_data_i    (window_pixel),
+      .out_valid_o  (out_valid_o),
+      .out_ready_i  (out_ready_i),
+      .out_data_o   (out_pixel),
+      .params_i     (params),
+      .merge_valid_o(merge_valid_o),
+      .merge_epoch_o(merge_epoch_o),
+      .merge_delta_o(merge_delta_o)
   );
 
   // OUTPUT UNPACKING
@@ -143,6 +174,8 @@ module tb_neighbour
   assign out_bad_o         = out_pixel.tag.bad;
   assign out_flags_o       = out_pixel.tag.flags;
   assign out_flux_o        = out_pixel.flux;
+  assign out_row_pixels_o  = out_pixel.row_pixels;
+  assign out_binned_o      = out_pixel.binned;
   assign out_correct_o     = out_pixel.correct;
   assign out_members_o     = out_pixel.members;
   assign out_starved_o     = out_pixel.starved;

@@ -8,6 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+import blocks
 from release_rule import (RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run, release_window,
                           scripted_arrivals, scripted_run)
 
@@ -17,13 +18,20 @@ SUM_W = 22
 DIFF_W = 25
 FLAG_PADDED = 5
 TABLE_BAD = 2
+MODE_CHARGE_SHARING = 1
+MODE_PILEUP = 2
+MODE_BINNING = 4
 OTHER_TABLES = (0, 1, 3, 4)
 COUNT_MAX = (1 << CORR_W) - 1
-IDLE_LIMIT = 4000  # cycles without a handshake while pixels are left
+IDLE_LIMIT = 4000  # cycles without a handshake while outputs are to come
 MAX_ERRORS_SHOWN = 12
 
 # Every release checker of the run, read by the release_deadlines case at the end.
 CHECKERS = []
+
+INPUTS = ("in_seq_i", "in_index_i", "in_row_end_i", "in_view_first_i", "in_view_last_i", "in_epoch_i",
+          "in_wide_i", "in_bad_i", "in_flags_i", "in_flux_i", "in_row_pixels_i", "in_starved_i",
+          "in_count_i")
 
 
 class Build:
@@ -36,6 +44,7 @@ class Build:
         self.params_w = len(dut.params_fill_i) // 2
         self.mode_w = len(dut.modes_i) // 2
         self.select_w = len(dut.select_fill_i) // 2
+        self.row_pixels_mask = (1 << len(dut.in_row_pixels_i)) - 1
         assert self.seq_mod == 2 * self.lanes, "tag.seq must count modulo 2 * LANES"
         dut._log.info("BINS %d ROW_MAX %d PIXELS_MAX %d LANES %d", self.bins, self.row_max,
                       self.pixels_max, self.lanes)
@@ -141,15 +150,19 @@ def show(name, value, bins):
 
 
 FIELDS = ("index", "row_end", "view_first", "view_last", "epoch", "wide", "bad", "flags", "correct",
-          "members", "starved", "count", "edge_diff", "corner_diff")
+          "members", "starved", "count", "edge_diff", "corner_diff", "row_pixels", "binned")
 
 
-def expected_outputs(view, bad, correct, bins):
-    """Output fields of every pixel of a view, seq and flux aside."""
-    if correct:
-        diffs = differences(view, bad, bins)
-    else:
-        diffs = [([0] * bins, [0] * bins)] * len(view.pixels)
+def view_differences(view, bad, bins):
+    if view.correct:
+        return differences(view, bad, bins)
+    return [([0] * bins, [0] * bins)] * len(view.pixels)
+
+
+def expected_outputs(view, bad, build):
+    """Output fields of every pixel of a view without binning, seq and flux aside."""
+    bins = build.bins
+    diffs = view_differences(view, bad, bins)
     outputs = []
     for p, (pixel, (edge, corner)) in enumerate(zip(view.pixels, diffs)):
         outputs.append({
@@ -161,14 +174,51 @@ def expected_outputs(view, bad, correct, bins):
             "wide": view.wide,
             "bad": bad[p],
             "flags": pixel["flags"],
-            "correct": int(correct),
+            "correct": int(view.correct),
             "members": 1,
             "starved": pixel["starved"],
             "count": pack(pixel["count"], SUM_W),
             "edge_diff": pack(edge, DIFF_W),
             "corner_diff": pack(corner, DIFF_W),
+            "row_pixels": view.row_pixels & build.row_pixels_mask,
+            "binned": 0,
         })
     return outputs
+
+
+def expected_blocks(view, bad, build):
+    """Every block of a binned view with its output fields, seq and flux aside."""
+    diffs = view_differences(view, bad, build.bins)
+    result = blocks.view_blocks(view.row_pixels, view.pixels, bad, diffs, build.bins)
+    for entry in result:
+        entry["out"].update(epoch=view.epoch, correct=int(view.correct))
+    return result
+
+
+def block_cases(view, entries):
+    """Names of the block shapes and member counts that one binned view exercises."""
+    ppv = len(view.pixels)
+    width, height, _, _ = blocks.frame(view.row_pixels, ppv)
+    cases = {f"{cause} n={entry['n']}" for entry in entries for cause in entry["causes"]}
+    cases.update(f"n={entry['n']}" for entry in entries)
+    if width % 2:
+        cases.add("odd ROW_PIXELS")
+    if height % 2:
+        cases.add("odd rows")
+    if ppv == 1:
+        cases.add("one pixel")
+    elif height == 1:
+        cases.add("one row")
+    if ppv % (2 * width):
+        cases.add("PPV not a multiple of 2 * ROW_PIXELS")
+    if any(entry["n"] == 0 and entry["out"]["flags"] == 1 << FLAG_PADDED and not entry["inside"]
+           for entry in entries):
+        cases.add("block past the view")
+    if width == 1:
+        cases.add("ROW_PIXELS 1")
+    if view.correct:
+        cases.add("binning with charge sharing")
+    return cases
 
 
 # STIMULUS
@@ -179,6 +229,10 @@ class View:
         self.pixels = pixels
         self.wide = wide
         self.correct = False
+        self.binned = False
+        self.number = None
+        self.outputs = 0
+        self.balance = 0  # +1 a pixel in, merge deltas, -1 a beat out
         self.first_accept = None
         self.last_out = None
 
@@ -236,6 +290,17 @@ def random_view(rng, build, epoch, wide_percent=10, max_rows=6):
     return make_view(rng, build, epoch, row_pixels, ppv, pads)
 
 
+def binned_view(rng, build, epoch, max_width=12, max_rows=6):
+    """A view of a small frame: odd and even widths and heights, partial last rows, pad tails."""
+    width = rng.choice((1, 2, 3, rng.randint(1, min(build.row_max, max_width)),
+                        rng.randint(1, min(build.row_max, max_width))))
+    rows = rng.randint(1, max_rows)
+    last = width if rng.randrange(3) == 0 else rng.randint(1, width)
+    ppv = min(build.pixels_max, (rows - 1) * width + last)
+    pads = rng.choice((0, 0, rng.randint(1, ppv), rng.randint(1, min(ppv, width + 2))))
+    return make_view(rng, build, epoch, width, ppv, pads)
+
+
 def random_bad(rng, build, density):
     bits = [int(rng.random() < density) for _ in range(build.pixels_max)]
     for _ in range(rng.randrange(6)):
@@ -276,10 +341,17 @@ class Bench:
         self.cycle = 0
         self.last_progress = 0
         self.queued = 0
+        self.views = 0
+        self.gate = None
+        self.previous = None
+        self.epoch_binned = [None, None]
         self.accepted = 0
         self.emitted = 0
+        self.weight_out = 0
         self.errors = 0
         self.checked = 0
+        self.blocks_checked = 0
+        self.merges = 0
         self.accept_cycles = []
         self.records = []
         self.cases = set()
@@ -295,9 +367,7 @@ class Bench:
         dut.in_valid_i.value = 0
         dut.out_ready_i.value = 0
         dut.table_write_valid_i.value = 0
-        for name in ("in_seq_i", "in_index_i", "in_row_end_i", "in_view_first_i", "in_view_last_i",
-                     "in_epoch_i", "in_wide_i", "in_bad_i", "in_flags_i", "in_flux_i", "in_starved_i",
-                     "in_count_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i"):
+        for name in INPUTS + ("table_id_i", "table_copy_i", "table_addr_i", "table_data_i"):
             getattr(dut, name).value = 0
         self.drive_records()
         for _ in range(cycles):
@@ -305,7 +375,7 @@ class Bench:
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
 
-        # A reset discards every pixel in flight and restarts seq at 0.
+        # A reset discards every pixel and block in flight and restarts seq at 0.
         self.expected.clear()
         self.pending.clear()
         self.write_queue.clear()
@@ -313,8 +383,11 @@ class Bench:
         self.inflight_epoch = [0, 0]
         self.inflight_copy = [0, 0]
         self.queued = 0
+        self.gate = None
+        self.previous = None
         self.accepted = 0
         self.emitted = 0
+        self.weight_out = 0
         self.accept_cycles = []
         self.stall_triggers = {}
         self.pause_triggers = {}
@@ -345,13 +418,13 @@ class Bench:
         return any(t == TABLE_BAD and c == copy for t, c, _a, _d in self.write_queue)
 
     async def load_bad(self, copy, bits):
-        """Rewrite one BAD copy once no pixel in flight reads it."""
+        """Rewrite one BAD copy once no output in flight reads it."""
         while self.inflight_copy[copy]:
             await self.step()
         self.queue_bad_table(copy, bits)
 
     async def set_epoch(self, epoch, mode, copy):
-        """Commit a mode and a BAD copy into an epoch once none of its pixels is in flight."""
+        """Commit modes and a BAD copy into an epoch once none of its outputs is in flight."""
         while self.inflight_epoch[epoch]:
             await self.step()
         self.modes[epoch] = mode
@@ -365,19 +438,80 @@ class Bench:
         while self.writes_to(copy):
             await self.step()
         bad = list(self.tables[copy][:len(view.pixels)])
-        view.correct = bool(self.modes[view.epoch]) and not view.wide
-        self.cases.update(view_cases(view, bad, self.build))
-        outputs = expected_outputs(view, bad, view.correct, self.build.bins)
+        mode = self.modes[view.epoch]
+        view.correct = bool(mode & MODE_CHARGE_SHARING) and not view.wide
+        view.binned = bool(mode & MODE_BINNING) and not view.wide
+        view.number = self.views
+        self.views += 1
         base = self.queued
         ppv = len(view.pixels)
-        self.release.expect_view(base, view.row_pixels, ppv, view.correct)
-        for p, (pixel, out) in enumerate(zip(view.pixels, outputs)):
-            record = {"view": view, "pixel": pixel, "out": out, "global": base + p,
-                      "copy": copy, "flux": view.pixels[0]["flux"] if p == 0 else None}
-            self.pending.append(record)
+        rp = view.row_pixels
+        if view.binned and view.wide:
+            raise AssertionError("a wide view is never binned")
+        if mode & MODE_BINNING and view.wide:
+            self.cases.add("wide with binning")
+        self.order_cases(view, bool(mode & MODE_BINNING))
+
+        # inputs
+        for p, pixel in enumerate(view.pixels):
+            self.pending.append({"view": view, "pixel": pixel, "global": base + p, "index": p})
+
+        # outputs in their order, each with its key in the release check
+        outputs = []
+        if view.binned:
+            entries = expected_blocks(view, bad, self.build)
+            self.cases.update(block_cases(view, entries))
+            for entry in entries:
+                k = entry["out"]["index"]
+                key = f"view {view.number} block {k}"
+                earliest, latest = blocks.block_window(entry, rp, ppv, view.correct)
+                self.release.expect(key, base + earliest, base + latest, entry=base + entry["first"],
+                                    timed=False)
+                outputs.append({"key": key, "out": entry["out"], "merge": entry["delta"],
+                                "weight": len(entry["inside"]), "flux": None,
+                                "label": f"{key} (ROW_PIXELS {rp}, PPV {ppv}, correct "
+                                         f"{int(view.correct)}, members {entry['inside']})"})
+            outputs[0]["flux"] = view.pixels[0]["flux"]
+            self.gate = outputs[-1]["key"]
+        else:
+            self.cases.update(view_cases(view, bad, self.build))
+            self.release.expect_view(base, rp, ppv, view.correct, gate=self.gate)
+            for p, out in enumerate(expected_outputs(view, bad, self.build)):
+                outputs.append({"key": base + p, "out": out, "merge": None, "weight": 1,
+                                "flux": view.pixels[0]["flux"] if p == 0 else None,
+                                "label": f"pixel {base + p} (index {p} of a {ppv}-pixel view, "
+                                         f"ROW_PIXELS {rp}, correct {int(view.correct)})"})
+        for record in outputs:
+            record.update(view=view, copy=copy)
+        self.expected.extend(outputs)
+        view.outputs = len(outputs)
         self.queued += ppv
-        self.inflight_epoch[view.epoch] += ppv
-        self.inflight_copy[copy] += ppv
+        self.inflight_epoch[view.epoch] += len(outputs)
+        self.inflight_copy[copy] += len(outputs)
+
+    def block_cases(self, view):
+        """The block cases that a view would add if queued now, with its epoch binning."""
+        copy = self.select_bad[view.epoch]
+        view.correct = bool(self.modes[view.epoch] & MODE_CHARGE_SHARING) and not view.wide
+        entries = expected_blocks(view, self.tables[copy][:len(view.pixels)], self.build)
+        return block_cases(view, entries) - self.cases
+
+    def order_cases(self, view, binning):
+        before = self.previous
+        if before is not None:
+            if view.binned and not before.binned:
+                self.cases.add("binned after unbinned")
+            if before.binned and not view.binned:
+                self.cases.add("unbinned after binned")
+            if view.binned and before.binned and view.row_pixels != before.row_pixels:
+                self.cases.add("binned after binned of another ROW_PIXELS")
+        if view.binned and view.row_pixels == self.build.row_max:
+            self.cases.add("binned at ROW_PIXELS ROW_MAX")
+        was = self.epoch_binned[view.epoch]
+        if was is not None and was != binning:
+            self.cases.add(f"binning {'on then off' if was else 'off then on'} in an epoch")
+        self.epoch_binned[view.epoch] = binning
+        self.previous = view
 
     def stall_after(self, global_index, cycles):
         """Hold the output ready low for some cycles once the pixel is accepted."""
@@ -387,42 +521,45 @@ class Bench:
         """Offer no pixel, with the output ready, for some cycles once the pixel is accepted."""
         self.pause_triggers[global_index] = cycles
 
+    def in_unit(self):
+        """Pixels accepted whose outputs have not all left."""
+        return self.accepted - self.weight_out
+
     # CYCLE
     def present(self, record):
         dut = self.dut
+        view = record["view"]
         pixel = record["pixel"]
-        out = record["out"]
+        p = record["index"]
         dut.in_valid_i.value = 1
         dut.in_seq_i.value = pixel["seq_in"]
-        dut.in_index_i.value = out["index"]
+        dut.in_index_i.value = p
         dut.in_row_end_i.value = pixel["row_end"]
-        dut.in_view_first_i.value = out["view_first"]
-        dut.in_view_last_i.value = out["view_last"]
-        dut.in_epoch_i.value = out["epoch"]
-        dut.in_wide_i.value = out["wide"]
+        dut.in_view_first_i.value = int(p == 0)
+        dut.in_view_last_i.value = int(p == len(view.pixels) - 1)
+        dut.in_epoch_i.value = view.epoch
+        dut.in_wide_i.value = view.wide
         dut.in_bad_i.value = pixel["bad_in"]
         dut.in_flags_i.value = pixel["flags"]
         dut.in_flux_i.value = pixel["flux"]
+        dut.in_row_pixels_i.value = view.row_pixels & self.build.row_pixels_mask
         dut.in_starved_i.value = pixel["starved"]
         dut.in_count_i.value = pack(pixel["count"], CORR_W)
 
     def present_junk(self):
         """Random data behind a low valid, which the unit must not take."""
-        dut = self.dut
-        for name in ("in_seq_i", "in_index_i", "in_row_end_i", "in_view_first_i", "in_view_last_i",
-                     "in_epoch_i", "in_wide_i", "in_bad_i", "in_flags_i", "in_flux_i", "in_starved_i",
-                     "in_count_i"):
-            handle = getattr(dut, name)
+        for name in INPUTS:
+            handle = getattr(self.dut, name)
             handle.value = self.rng.randrange(1 << len(handle))
 
     async def step(self):
         dut = self.dut
         await FallingEdge(dut.clk_i)
         self.cycle += 1
-        if (self.pending or self.expected) and self.cycle - self.last_progress > IDLE_LIMIT:
+        if self.expected and self.cycle - self.last_progress > IDLE_LIMIT:
             raise AssertionError(
-                f"watchdog: no handshake for {IDLE_LIMIT} cycles with {len(self.expected)} pixels "
-                f"accepted and not returned, {len(self.pending)} not accepted")
+                f"watchdog: no handshake for {IDLE_LIMIT} cycles with {len(self.expected)} outputs "
+                f"to come, {self.in_unit()} pixels in the unit, {len(self.pending)} not accepted")
 
         # table write bus
         if self.write_queue:
@@ -464,7 +601,9 @@ class Bench:
         if self.presented is not None and int(dut.in_ready_o.value):
             self.accept(self.presented)
             self.presented = None
-        if ready and int(dut.out_valid_o.value):
+        handshake = ready and int(dut.out_valid_o.value)
+        self.check_merge(handshake)
+        if handshake:
             self.check_output()
         for text in self.release.end_cycle(self.cycle, ready, offered):
             self.error(text)
@@ -480,8 +619,8 @@ class Bench:
         view = record["view"]
         if view.first_accept is None:
             view.first_accept = self.cycle
+        view.balance += 1
         self.accept_cycles.append(self.cycle)
-        self.expected.append(record)
         self.release.arrive(record["global"], self.cycle)
         self.accepted += 1
         self.last_progress = self.cycle
@@ -491,6 +630,36 @@ class Bench:
         pause = self.pause_triggers.pop(record["global"], None)
         if pause:
             self.pause_until = self.cycle + 1 + pause
+
+    def check_merge(self, handshake):
+        """The merge port is high exactly in the cycle of a block's handshake, with its epoch and
+        delta."""
+        dut = self.dut
+        try:
+            valid = int(dut.merge_valid_o.value)
+        except ValueError:
+            self.error(f"cycle {self.cycle}: merge_valid_o is {dut.merge_valid_o.value}")
+            return
+        record = self.expected[0] if handshake and self.expected else None
+        block = record is not None and record["merge"] is not None
+        if valid != int(block):
+            what = record["label"] if record else "no output handshake"
+            self.error(f"cycle {self.cycle}: merge_valid_o {valid} at {what}")
+        if not (valid and block):
+            return
+        try:
+            epoch = int(dut.merge_epoch_o.value)
+            delta = dut.merge_delta_o.value.to_signed()
+        except ValueError:
+            self.error(f"cycle {self.cycle}: merge epoch {dut.merge_epoch_o.value} delta "
+                       f"{dut.merge_delta_o.value} at {record['label']}")
+            return
+        view = record["view"]
+        if epoch != view.epoch or delta != record["merge"]:
+            self.error(f"{record['label']}: merge epoch {epoch} delta {delta}, want epoch "
+                       f"{view.epoch} delta {record['merge']}")
+        view.balance += delta
+        self.merges += 1
 
     def check_output(self):
         dut = self.dut
@@ -502,13 +671,11 @@ class Bench:
             except ValueError:
                 got[name] = "x"
         if not self.expected:
-            self.error(f"cycle {self.cycle}: output with no pixel in flight: {got}")
+            self.error(f"cycle {self.cycle}: output with nothing in flight: {got}")
             return
         record = self.expected.popleft()
         out = record["out"]
         view = record["view"]
-        label = (f"pixel {record['global']} (index {out['index']} of a {len(view.pixels)}-pixel view, "
-                 f"ROW_PIXELS {view.row_pixels}, correct {int(view.correct)})")
         want = dict(out, seq=self.emitted % self.build.seq_mod)
         bins = self.build.bins
         wrong = [f"{name} got {show(name, got[name], bins)} want {show(name, want[name], bins)}"
@@ -521,16 +688,26 @@ class Bench:
             if flux != record["flux"]:
                 wrong.append(f"flux got {flux} want {record['flux']}")
         if wrong:
-            self.error(f"{label}: " + "; ".join(wrong))
-        for text in self.release.leave(record["global"], self.cycle):
-            self.error(f"{label}: {text}")
+            self.error(f"{record['label']}: " + "; ".join(wrong))
+        for text in self.release.leave(record["key"], self.cycle):
+            self.error(f"{record['label']}: {text}")
         record["out_at"] = self.cycle
         view.last_out = self.cycle
         self.records.append(record)
         self.emitted += 1
         self.checked += 1
+        self.blocks_checked += record["merge"] is not None
+        self.weight_out += record["weight"]
         self.inflight_epoch[view.epoch] -= 1
         self.inflight_copy[record["copy"]] -= 1
+
+        # in-flight balance of the view at its last beat
+        view.balance -= 1
+        view.outputs -= 1
+        if view.outputs == 0 and view.balance != 0:
+            self.error(f"view {view.number} (ROW_PIXELS {view.row_pixels}, PPV {len(view.pixels)}, "
+                       f"binned {int(view.binned)}): pixels in + merge deltas - beats out is "
+                       f"{view.balance}, not 0")
 
     # PHASES
     def traffic(self, valid_percent, ready_percent):
@@ -538,7 +715,7 @@ class Bench:
         self.ready_percent = ready_percent
 
     async def measure_pass_delay(self):
-        """Pass one pixel of a view with charge sharing off through the empty unit, with the output
+        """Pass one pixel of a view with every mode off through the empty unit, with the output
         ready, and from then on hold every pixel to its deadline."""
         # The probe draws from a generator of its own, so that the tests keep their stimulus.
         stream = self.rng
@@ -546,13 +723,13 @@ class Bench:
         self.force_ready = True
         probe = make_view(self.rng, self.build, 0, 1, 1)
         await self.queue_view(probe)
-        assert not probe.correct, "the probe needs epoch 0 with charge sharing off"
+        assert not probe.correct and not probe.binned, "the probe needs epoch 0 with every mode off"
         await self.drain()
         self.force_ready = False
         self.rng = stream
         record = self.records.pop()
         self.accept_cycles.clear()
-        self.release.pass_delay = record["out_at"] - record["accepted_at"]
+        self.release.pass_delay = record["out_at"] - record["view"].first_accept
         self.dut._log.info("pass delay %d cycles", self.release.pass_delay)
 
     async def idle(self, cycles):
@@ -560,16 +737,16 @@ class Bench:
             await self.step()
 
     async def drain(self, limit=None):
-        """Let every pixel out, with the checks of a cycle watchdog."""
+        """Let every output out, with the checks of a cycle watchdog."""
         while self.pending or self.presented is not None or self.expected or self.write_queue:
             await self.step()
             if limit is not None:
                 limit -= 1
                 if limit < 0:
-                    raise AssertionError(f"{len(self.expected)} pixels still in the unit")
+                    raise AssertionError(f"{len(self.expected)} outputs still to come")
 
     async def gap_drained(self):
-        """Stop the input after the last queued pixel and require every held pixel to leave."""
+        """Stop the input after the last queued pixel and require every output to leave."""
         while self.pending or self.presented is not None:
             await self.step()
         self.force_ready = True
@@ -580,16 +757,16 @@ class Bench:
             await self.step()
         self.force_ready = False
         if self.expected:
-            self.error(f"{len(self.expected)} pixels of a finished view still held {bound} cycles "
+            self.error(f"{len(self.expected)} outputs of a finished view still held {bound} cycles "
                        "after its last pixel, with no later pixel sent")
             await self.drain()
 
     def assert_clean(self, what):
-        self.dut._log.info("%s: %d pixels checked, %d errors, %d of %d pixels past their deadline",
-                           what, self.checked, self.errors, len(self.release.misses),
-                           self.release.timed)
+        self.dut._log.info("%s: %d outputs checked (%d blocks, %d merges), %d errors, %d of %d "
+                           "pixels past their deadline", what, self.checked, self.blocks_checked,
+                           self.merges, self.errors, len(self.release.misses), self.release.timed)
         assert self.errors == 0, f"{self.errors} mismatches, see the log"
-        assert not self.expected and not self.pending, "pixels left over"
+        assert not self.expected and not self.pending, "outputs left over"
         if not deadlines_judged_apart():
             assert not self.release.misses, f"{len(self.release.misses)} pixels past their deadline"
 
@@ -645,7 +822,7 @@ async def mode_off(dut):
     accepts = bench.accept_cycles[start_accept:]
     gaps = [b - a for a, b in zip(accepts, accepts[1:])]
     assert all(g == 1 for g in gaps), f"input gaps of {sorted(set(gaps))} cycles with nothing stalled"
-    latencies = {r["out_at"] - r["accepted_at"] for r in bench.records[first:]}
+    latencies = {r["out_at"] - bench.release.arrived[r["key"]] for r in bench.records[first:]}
     dut._log.info("pass-through delay %s cycles", sorted(latencies))
     assert len(latencies) == 1, f"pass-through delay varies: {sorted(latencies)} cycles"
     assert latencies == {bench.release.pass_delay}, "pass-through delay differs from the probe's"
@@ -740,9 +917,9 @@ async def reset_mid_traffic(dut):
     await bench.queue_view(make_view(rng, build, 0, row_pixels, min(build.pixels_max, 3 * row_pixels)))
     await bench.queue_view(make_view(rng, build, 1, row_pixels, min(build.pixels_max, 4 * row_pixels)))
     target = row_pixels + row_pixels // 2 + 1
-    while len(bench.expected) < min(target, bench.queued - 1) and bench.pending:
+    while bench.in_unit() < min(target, bench.queued - 1) and bench.pending:
         await bench.step()
-    held = len(bench.expected)
+    held = bench.in_unit()
     dut._log.info("reset with %d pixels in the unit, %d checked so far", held, bench.checked)
     assert held > 0, "nothing held at the reset"
     await bench.reset(cycles=rng.randint(1, 4))
@@ -807,6 +984,164 @@ async def due_release_in_pauses(dut):
     dut._log.info("%d pauses reached the idle limit", bench.quiet_checks)
     bench.assert_clean("pauses")
     assert bench.quiet_checks >= 12, f"only {bench.quiet_checks} pauses reached the idle limit"
+
+
+# BINNING
+MEMBER_CASES = {f"{cause} n={n}" for cause, most in (("bad", 3), ("padded", 3), ("past the view", 3),
+                                                      ("past the row end", 2),
+                                                      ("below the last row", 2))
+                for n in range(most + 1)} | {"n=4"}
+
+
+@cocotb.test()
+async def block_reference_scripted(dut):
+    """The block reference on the worked example of the specification: BINS 2, ROW_PIXELS 3,
+    PPV 7, no bad pixel and no charge sharing."""
+    dut._log.info("reference only, no stimulus to the DUT")
+    pixels = [{"padded": 0, "flags": 0, "starved": 0, "count": [10 * p + 1, 10 * p + 2]}
+              for p in range(7)]
+    diffs = [([0, 0], [0, 0])] * 7
+    entries = blocks.view_blocks(3, pixels, [0] * 7, diffs, 2)
+    shape = [(e["inside"], e["n"], e["out"]["flags"], e["delta"]) for e in entries]
+    assert shape == [([0, 1, 3, 4], 4, 0, -3), ([2, 5], 2, 4, -1), ([6], 1, 4, 0), ([], 0, 0x20, 1)], \
+        shape
+    assert [e["out"]["row_end"] for e in entries] == [0, 1, 0, 1]
+    assert [e["out"]["bad"] for e in entries] == [0, 0, 0, 0]
+    assert blocks.unpack(entries[0]["out"]["count"], blocks.SUM_W, 2) == [84, 88]
+    assert blocks.unpack(entries[1]["out"]["count"], blocks.SUM_W, 2) == [72, 74]
+    assert 7 + sum(e["delta"] for e in entries) - len(entries) == 0
+    assert blocks.block_positions(1, 3, 7) == [2, 5] and blocks.block_positions(3, 3, 7) == [8]
+
+    # a bad member, a starved bin in every good member and a saturated bad member
+    bad = [0, 1, 0, 0, 0, 0, 0]
+    pixels[0]["starved"] = pixels[3]["starved"] = pixels[4]["starved"] = 0b10
+    pixels[1]["flags"] = 1 << blocks.FLAG_SATURATED
+    first = blocks.view_blocks(3, pixels, bad, diffs, 2)[0]
+    assert (first["n"], first["out"]["starved"], first["out"]["flags"]) == (3, 0b10, 0b101), first
+    pixels[4]["flags"] = 1 << blocks.FLAG_SATURATED
+    first = blocks.view_blocks(3, pixels, bad, diffs, 2)[0]
+    assert first["out"]["flags"] == 0b111, first
+
+    # every member bad or padded: a bad block, or a padded one when every member is a pad
+    pixels = [{"padded": int(p >= 4), "flags": 0x20 if p >= 4 else 0, "starved": 0b11,
+               "count": [0, 0] if p >= 4 else [5, 5]} for p in range(6)]
+    entries = blocks.view_blocks(2, pixels, [1] * 4 + [0] * 2, [([0, 0], [0, 0])] * 6, 2)
+    assert [(e["n"], e["out"]["bad"], e["out"]["flags"], e["out"]["starved"]) for e in entries] \
+        == [(0, 1, 0, 0), (0, 0, 0x20, 0)], entries
+
+
+@cocotb.test()
+async def binning_members(dut):
+    """Blocks of every good-member count for every cause of a missing member, under stalls."""
+    bench = await loaded(dut, 20, 0.4, (75, 65),
+                         modes=(MODE_BINNING, MODE_BINNING | MODE_PILEUP))
+    rng = bench.rng
+
+    # Most draws are sent as drawn. The rest are drawn until one brings a missing member count,
+    # because a pad or the view's end falls on the last member of a full block only rarely.
+    for n in range(40):
+        if n >= 20 and MEMBER_CASES <= bench.cases:
+            break
+        view = binned_view(rng, bench.build, rng.randrange(2))
+        for _ in range(0 if n % 3 else 500):
+            if bench.block_cases(view) & MEMBER_CASES:
+                break
+            view = binned_view(rng, bench.build, rng.randrange(2))
+        await bench.queue_view(view)
+    await bench.drain()
+    bench.assert_clean("binning members")
+    dut._log.info("%d views, %d pixels", bench.views, bench.queued)
+    assert MEMBER_CASES <= bench.cases, f"stimulus missed {sorted(MEMBER_CASES - bench.cases)}"
+
+
+@cocotb.test()
+async def binning_shapes(dut):
+    """Back-to-back views of mixed shapes and ROW_PIXELS, with binning switched on and off in an
+    epoch between views and wide views under binning."""
+    bench = await loaded(dut, 21, 0.15, (85, 70), modes=(MODE_BINNING, 0))
+    rng = bench.rng
+    build = bench.build
+    sequence = (MODE_BINNING, 0, MODE_BINNING | MODE_PILEUP, MODE_BINNING, MODE_CHARGE_SHARING,
+                MODE_BINNING, MODE_PILEUP)
+    shapes = [(1, 1), (5, 5), (1, 7), (build.row_max, build.row_max), (build.row_max, build.row_max + 1),
+              (2, 3), (3, 3), (7, 16), (build.row_max + 1, 5), (4, 12)]
+    for n in range(32):
+        epoch = n % 2
+        if epoch:
+            await bench.set_epoch(1, sequence[n // 2 % len(sequence)], rng.randrange(2))
+        if n < len(shapes):
+            row_pixels, ppv = shapes[n]
+            pads = rng.choice((0, 0, rng.randint(1, ppv)))
+            view = make_view(rng, build, epoch, row_pixels, min(ppv, build.pixels_max), pads)
+        elif n % 5 == 0:
+            view = random_view(rng, build, epoch, wide_percent=30, max_rows=1)
+        else:
+            view = binned_view(rng, build, epoch)
+        await bench.queue_view(view)
+    await bench.drain()
+    bench.assert_clean("binning shapes")
+    dut._log.info("%d views, %d pixels", bench.views, bench.queued)
+    wanted = {"odd ROW_PIXELS", "odd rows", "one pixel", "one row",
+              "PPV not a multiple of 2 * ROW_PIXELS", "block past the view", "ROW_PIXELS 1",
+              "binned at ROW_PIXELS ROW_MAX", "wide with binning", "binned after unbinned",
+              "unbinned after binned", "binned after binned of another ROW_PIXELS",
+              "binning on then off in an epoch", "binning off then on in an epoch"}
+    assert wanted <= bench.cases, f"stimulus missed {sorted(wanted - bench.cases)}"
+
+
+@cocotb.test()
+async def binning_charge_sharing(dut):
+    """Blocks of charge-sharing views, whose sums hold each member's own window differences, with
+    input pauses after the last pixel of some views."""
+    bench = await loaded(dut, 22, 0.2, (80, 65),
+                         modes=(MODE_BINNING | MODE_CHARGE_SHARING,
+                                MODE_BINNING | MODE_CHARGE_SHARING | MODE_PILEUP))
+    rng = bench.rng
+    build = bench.build
+    pause = bench.release.quiet_limit + 20
+    for n in range(24):
+        if n == 12:
+            await bench.set_epoch(1, MODE_BINNING | MODE_CHARGE_SHARING, 0)
+        view = binned_view(rng, build, rng.randrange(2), max_width=10, max_rows=5)
+        if n % 4 == 0:
+            bench.pause_after(bench.queued + len(view.pixels) - 1, pause)
+        await bench.queue_view(view)
+    row_pixels = build.row_max - 1
+    await bench.queue_view(make_view(rng, build, 0, row_pixels, 3 * row_pixels - 2, 3))
+    await bench.drain()
+    bench.assert_clean("binning with charge sharing")
+    dut._log.info("%d views, %d pixels, %d pauses reached the idle limit", bench.views, bench.queued,
+                  bench.quiet_checks)
+    assert "binning with charge sharing" in bench.cases
+    assert bench.quiet_checks >= 6, f"only {bench.quiet_checks} pauses reached the idle limit"
+
+
+@cocotb.test()
+async def binning_reset(dut):
+    """A reset with blocks partly summed, then binned views of the same shape from a clean state."""
+    bench = await loaded(dut, 23, 0.1, (90, 30), modes=(MODE_BINNING, MODE_BINNING))
+    rng = bench.rng
+    build = bench.build
+    row_pixels = min(build.row_max, 9)
+    for epoch in (0, 1):
+        await bench.queue_view(make_view(rng, build, epoch, row_pixels, 5 * row_pixels))
+    target = 3 * row_pixels + 2
+    while bench.accepted < target and bench.pending:
+        await bench.step()
+    dut._log.info("reset after %d pixels, %d blocks checked", bench.accepted, bench.blocks_checked)
+    assert bench.accepted == target and bench.pending, "the reset came at the wrong point"
+    await bench.reset(cycles=rng.randint(1, 4))
+
+    # clean run
+    await bench.idle(5)
+    bench.traffic(80, 60)
+    for epoch in (0, 1, 0):
+        await bench.queue_view(make_view(rng, build, epoch, row_pixels, 5 * row_pixels))
+    await bench.set_epoch(1, MODE_BINNING | MODE_CHARGE_SHARING, 1)
+    for _ in range(4):
+        await bench.queue_view(binned_view(rng, build, rng.randrange(2)))
+    await bench.drain()
+    bench.assert_clean("binning reset")
 
 
 @cocotb.test()
