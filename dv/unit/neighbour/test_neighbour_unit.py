@@ -1145,6 +1145,45 @@ async def binning_reset(dut):
 
 
 @cocotb.test()
+async def binning_throughput(dut):
+    """Binning, alone and with charge sharing, and the output always ready: a binned view is taken
+    at no more than the 4 cycles a pixel of throughput_mode_on."""
+    bench = await loaded(dut, 24, 0.05, (100, 100),
+                         modes=(MODE_BINNING, MODE_BINNING | MODE_CHARGE_SHARING))
+    rng = bench.rng
+    build = bench.build
+    bench.force_ready = True
+    rows = min(6, max(2, 256 // build.row_max))
+    views = []
+    for epoch, row_pixels, height in ((0, build.row_max, rows), (1, build.row_max - 1, rows + 1),
+                                      (1, build.row_max, rows), (0, build.row_max - 1, rows + 1)):
+        view = make_view(rng, build, epoch, row_pixels, min(build.pixels_max, row_pixels * height),
+                         style="random")
+        await bench.queue_view(view)
+        views.append(view)
+    await bench.drain()
+    bench.assert_clean("binning throughput")
+    start_index = 0
+    slow = []
+    for view in views:
+        accepts = bench.accept_cycles[start_index:start_index + len(view.pixels)]
+        start_index += len(view.pixels)
+        period = (accepts[-1] - accepts[0]) / (len(accepts) - 1)
+        gaps = [b - a for a, b in zip(accepts, accepts[1:])]
+        spread = {g: gaps.count(g) for g in sorted(set(gaps))}
+        longest = max(range(len(gaps)), key=gaps.__getitem__)
+        after = (bench.accept_cycles[start_index] - accepts[-1]
+                 if start_index < len(bench.accept_cycles) else None)
+        dut._log.info("ROW_PIXELS %d, %d pixels, charge sharing %d: %.3f cycles a pixel, gaps %s, "
+                      "longest before pixel %d, %s cycles to the next view's first pixel",
+                      view.row_pixels, len(accepts), int(view.correct), period, spread, longest + 1,
+                      after)
+        if period > 4.0:
+            slow.append(f"{period:.3f} cycles a pixel at ROW_PIXELS {view.row_pixels}")
+    assert not slow, "; ".join(slow)
+
+
+@cocotb.test()
 async def release_checker_scripted(dut):
     """The release check on scripted units: releases as early or as late as allowed pass, and a
     release before the earliest point, a due pixel held through a pause or a pixel one cycle past
