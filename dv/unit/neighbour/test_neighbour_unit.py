@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import blocks
+from pmd_model import arith
 from release_rule import (RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run, release_window,
                           scripted_arrivals, scripted_run)
 
@@ -1011,6 +1012,17 @@ async def block_reference_scripted(dut):
     assert blocks.unpack(entries[1]["out"]["count"], blocks.SUM_W, 2) == [72, 74]
     assert 7 + sum(e["delta"] for e in entries) - len(entries) == 0
     assert blocks.block_positions(1, 3, 7) == [2, 5] and blocks.block_positions(3, 3, 7) == [8]
+
+    # geometry against the model's own, and every frame position in exactly one block
+    for row_pixels in range(1, 10):
+        for ppv in range(1, 5 * row_pixels + 2):
+            width, height, block_width, block_height = blocks.frame(row_pixels, ppv)
+            covered = []
+            for k in range(block_width * block_height):
+                positions = blocks.block_positions(k, row_pixels, ppv)
+                assert positions == arith.block_members(k, ppv, row_pixels), (row_pixels, ppv, k)
+                covered += positions
+            assert sorted(covered) == list(range(width * height)), (row_pixels, ppv)
 
     # a bad member, a starved bin in every good member and a saturated bad member
     bad = [0, 1, 0, 0, 0, 0, 0]
