@@ -29,10 +29,10 @@ $(eval $(call cocotb_unit,macros.unit.log_norm,dv/unit/log,tb_log_norm,dv/unit/l
 $(eval $(call cocotb_unit,macros.unit.log_norm.bins6,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=6 $(MACRO_READ_X_OPTIONS)))
 $(eval $(call cocotb_unit,macros.unit.coef_store,dv/unit/coef_store,tb_coef_store,dv/unit/coef_store/files.f,test_coef_store,$(MACRO_READ_X_OPTIONS)))
 
-# The neighbour unit's line buffers, payload store and bad-pixel map at the default, BINS 2, BINS 6,
-# LANES 4 and LANES 16 builds and at ROW_MAX 8, under the same models. Only the default and BINS 2
-# units stay in CI. Together they build every macro kind that the neighbour unit of a swept build
-# takes.
+# The neighbour unit's line buffers, payload store and bad-pixel map, and the binning unit's row of
+# partial block sums behind it, at the default, BINS 2, BINS 6, LANES 4 and LANES 16 builds and at
+# ROW_MAX 8, under the same models. Only the default and BINS 2 units stay in CI. Together they
+# build every macro kind that the neighbour unit of a swept build takes.
 $(eval $(call cocotb_unit,macros.unit.neighbour,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,$(MACRO_READ_X_OPTIONS)))
 $(eval $(call cocotb_unit,macros.unit.neighbour.bins2,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_BINS=2 +define+PMD_LANES=4 $(MACRO_READ_X_OPTIONS)))
 $(eval $(call cocotb_unit,macros.unit.neighbour.bins6,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_BINS=6 +define+PMD_ROW_MAX=128 $(MACRO_READ_X_OPTIONS)))
