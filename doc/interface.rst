@@ -526,6 +526,12 @@ Its behaviour is seen at the ports as follows:
   row that follows the flush of a view with charge sharing. With the output
   ready in every cycle, a flushed row otherwise leaves one pixel every 2
   cycles, and 4 across a row boundary.
+* These delays are counted at the output of the neighbour window. The block
+  formation after it (see 2x2 binning) passes a pixel of a view without
+  binning through one more register, so at the input of the log unit the
+  delay is 10 cycles and the gap stays 6. A pixel of a view with every mode
+  off reaches the log unit 3 cycles after it reaches an empty neighbour
+  unit, with the output ready.
 * The first row of the next view is accepted while the last rows of a view
   are released. With the output not stalled, it waits only where a new
   pixel would overwrite a line-buffer entry that a held pixel still needs.
