@@ -119,8 +119,8 @@ BH = ceil(H / 2), a binned view of PPV input pixels takes at most
    BH * (W * F + max(W * F, BW * ROUNDS(d) + F)) + W * F + 2
 
 cycles between equivalent points of consecutive back-to-back views. At the
-default build and degree 3 with W = 64 and PPV = 4,096 this is 27,394 cycles
-(6.69 an input pixel) with binning alone and 49,922 cycles (12.19 an input
+default build and degree 3 with W = 64 and PPV = 4,096 this is 27,202 cycles
+(6.64 an input pixel) with binning alone and 49,922 cycles (12.19 an input
 pixel) with binning and charge sharing or pile-up correction, both inside
 the 14 cycles an input pixel of a view without binning. The
 ``throughput.binning`` and ``throughput.binning.all_modes`` runs check the
