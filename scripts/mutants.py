@@ -50,6 +50,7 @@ UNIT_TESTS = {
     "pmd_stats": "top.full_scale_counts",
     "pmd_regs": "top.flux_normalization",
     "pmd_reset_sync": "top.random_start",
+    "pmd_binning": "unit.binning",
 }
 
 # CANDIDATE LINES
@@ -446,7 +447,7 @@ def pick_lines(by_key, kind, want, source, taken, units=None):
     return chosen
 
 
-def new_row(identifier, by_key, key, kind):
+def new_row(identifier, by_key, key, kind, tests=None):
     path, number, text, _ = by_key[key]
     operator, new = pick_fault(path.name, text)
     return {
@@ -457,25 +458,47 @@ def new_row(identifier, by_key, key, kind):
         "occurrence": occurrence(path.read_text().splitlines(), number, text),
         "class": kind,
         "operator": operator,
-        "test": UNIT_TESTS[path.stem],
+        "test": (tests or {}).get(path.stem, UNIT_TESTS[path.stem]),
         "old": text,
         "new": new.strip(),
         "resolution": "-",
     }
 
 
-def draw_rows(rows, wanted, source, units=None):
+def changed_lines(commit):
+    """Keys of the lines of rtl/ that were added or rewritten since commit. A line that only
+    moved within its own text (realigned or reindented) is not a change."""
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "-w", "--no-color", commit, "--", "rtl/"],
+                            capture_output=True, text=True, check=True)
+    keys = set()
+    name = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            name = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and name:
+            start = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            keys.update(f"{name}:{number}" for number in range(start, start + count))
+    return keys
+
+
+def draw_rows(rows, wanted, source, units=None, since=None, tests=None):
     """Rows for wanted[kind] more lines of each class, numbered after the last id."""
     taken = {(row["file"], row["old"]) for row in rows}
     by_key = {f"rtl/{path.name}:{number}": (path, number, text, kind)
               for path, number, text, kind in all_candidates()}
+    if since is not None:
+        changed = changed_lines(since)
+        by_key = {key: value for key, value in by_key.items() if key in changed}
     next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     added = []
     for kind in ("control", "data"):
         if wanted.get(kind, 0) <= 0:
             continue
         for key in pick_lines(by_key, kind, wanted[kind], source, taken, units):
-            added.append(new_row(f"M{next_id:02d}", by_key, key, kind))
+            added.append(new_row(f"M{next_id:02d}", by_key, key, kind, tests))
             taken.add((added[-1]["file"], added[-1]["old"]))
             next_id += 1
     return added
@@ -499,6 +522,8 @@ def command_draw(arguments):
 # first_id, so that a second run of the same draw adds nothing. A row of the draw that leaves the
 # table is replaced by a run with the next seed, as for the first draw, and the id of the new row
 # goes into the feature's replacements. Every row outside these ids belongs to the first draw.
+# A feature may restrict its lines to those changed since a commit (since), and may give a unit
+# a test of its own (tests) where the unit's usual test leaves the feature off.
 FEATURE_DRAWS = {
     "charge_sharing": {
         "seed": "pmd_charge_sharing_1",
@@ -511,6 +536,18 @@ FEATURE_DRAWS = {
         "first_id": 44,
         "rows": 10,
         "units": ["pmd_rate_corr", "pmd_cal_loader", "pmd_cal_sink", "pmd_regs", "pmd_view_seq"],
+    },
+    # Only the lines that binning added or rewrote since 09eb127 are drawn. The ingress unit test
+    # ties the row-mode input low and top.malformed_views leaves binning off, so those units take
+    # the top-level tests that run their binning lines.
+    "binning": {
+        "seed": "pmd_binning_1",
+        "first_id": 56,
+        "rows": 10,
+        "units": ["pmd_binning", "pmd_neighbour", "pmd_log_norm", "pmd_log_unit", "pmd_view_seq",
+                  "pmd_cal_loader", "pmd_ingress", "pmd_rate_corr"],
+        "since": "09eb127",
+        "tests": {"pmd_ingress": "neighbour.row_wide", "pmd_view_seq": "binning.alone"},
     },
 }
 
@@ -540,7 +577,7 @@ def command_draw_feature(arguments):
         wanted[row["class"]] -= 1
     seed = arguments.seed or feature["seed"]
     source = random_source(pathlib.Path(arguments.build), seed)
-    added = draw_rows(rows, wanted, source, units)
+    added = draw_rows(rows, wanted, source, units, feature.get("since"), feature.get("tests"))
     if added and int(added[0]["id"][1:]) < feature["first_id"]:
         raise SystemExit(f"the table ends below M{feature['first_id']:02d}, the first id of "
                          f"{arguments.feature}")
@@ -608,7 +645,8 @@ def apply_fault(repo, row):
 
 
 # Self-checking SystemVerilog testbenches, judged by exit status; every other test is cocotb.
-SV_TESTS = {"unit.ram_wrappers", "unit.ram_wrappers.macros", "mutants.ram_tiling"}
+SV_TESTS = {"unit.ram_wrappers", "unit.ram_wrappers.macros", "mutants.ram_tiling", "unit.binning",
+            "unit.binning.row4", "unit.binning.bins6", "macros.unit.binning"}
 
 
 def judge(test, run_folder, log_text):
