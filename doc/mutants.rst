@@ -73,16 +73,49 @@ and ``top.malformed_views``, which leave pile-up correction off. None of the fou
 those units (the interrupt output, PRDATA, the drained check of the shadow epoch and the
 in-flight count) belongs to pile-up correction.
 
+2x2 binning drew M56 to M65 with the seed ``pmd_binning_1``. Its entry in ``FEATURE_DRAWS``
+names the commit before the feature (``since``, 09eb127), and only the lines that ``git diff -w``
+shows as added or rewritten since then are candidates. A line that binning only realigned, such
+as a reset assignment of the loader or the neighbour unit's ``bypass_d = '0;``, is not a change
+of its logic and is not drawn. The units are ``pmd_binning``, which binning added, and
+``pmd_neighbour``, ``pmd_log_norm``, ``pmd_log_unit``, ``pmd_view_seq``, ``pmd_cal_loader``,
+``pmd_ingress`` and ``pmd_rate_corr``, which it changed. The usual candidate rules still hold,
+so some changed lines cannot be drawn:
+
+* ``pmd_top`` and the generated ``pmd_log_table`` stay out, as in every draw. The only changed
+  logic line of the top is the OR of the two row modes (``header_row_modes``), and the log
+  table gained the member terms, a constant table.
+* The neighbour unit's changes and that of the rate corrector only carry ROW_PIXELS with the
+  payload, and no operator applies to those lines. The neighbour unit has no candidate line.
+* ``pmd_fifo`` changed only in its assertion section.
+* The bad-pixel replacer (``pmd_badpix``) and the output packer (``pmd_out_pack``) did not
+  change, so the draw has no line in either. The replacement of a bad block lies in
+  ``pmd_binning`` and ``pmd_log_norm``.
+
+The rows of ``pmd_binning`` run ``unit.binning``, a self-checking testbench. Two units take a
+test of their own for this draw (``tests`` in the entry), because their usual test leaves the
+changed lines idle. ``unit.ingress`` ties the row-mode input low, so the ingress rows run
+``neighbour.row_wide``, which sends a wide view with a row mode on and another with every mode
+off. ``top.malformed_views`` leaves binning off, so the view sequencer's rows run
+``binning.alone``. Every test of the draw is in the CI list.
+
 Results
 -------
 
 ``make mutants MUTANTS_JOBS=3`` ran all 50 rows in 928 seconds with three runs at a time, on 8
-cores shared with other jobs (a one-minute load average of 9 to 10 when sampled), and gave every
-row the outcome in the table below. The longest rows were M48 (345 seconds, until the
+cores shared with other jobs (a one-minute load average of 9 to 10 when sampled), and gave each
+of them the outcome in the table below. The longest rows were M48 (345 seconds, until the
 testbench's watchdog of ``unit.rate_corr`` fired) and the miter of M41 (248 seconds). The miter
 of M52 took 8 seconds. Before the rows of pile-up correction, the 40 rows took 743 seconds with
 three runs at a time, and before those of charge-sharing compensation, the 30 rows took 124
 seconds with six runs at a time and 521 seconds with two.
+
+The ten rows of binning were committed in d4eead0 before any of them ran, and then ran on that
+commit with the arguments of ``make mutants-full`` and their ids
+(``scripts/mutants.py run --build build/mutants-full --wall-limit 600 --known
+dv/known_issues.txt --jobs 3 M56 ... M65``). The six baselines and ten rows took 293 seconds
+with three runs at a time, at a one-minute load average of 13 to 14 from other jobs. The
+longest row was M58 (199 seconds). All 60 rows have not been run together since.
 
 The first run of all rows after pile-up correction failed. M06 and M21 had lost their lines, and
 ``unit.neighbour`` failed on the unchanged copy, because its testbench still packed the modes of
@@ -449,6 +482,76 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``result = result - (value << i);``
      - unit.cal_loader
      - killed
+   * - M56
+     - binning
+     - 254
+     - ``if (flush_end) begin``
+     - ``if (!(flush_end)) begin``
+     - unit.binning
+     - killed
+   * - M57
+     - log_norm
+     - 223
+     - ``share_total[SHARE_W-2:GAIN_FRACTION_W+BLOCK_COUNT_W] != '0``
+     - ``share_total[SHARE_W-2:GAIN_FRACTION_W+BLOCK_COUNT_W] == '0``
+     - unit.log_norm
+     - killed
+   * - M58
+     - view_seq
+     - 171
+     - ``pixel_out_i && pixel_out_epoch_i == e[0]``
+     - ``pixel_out_i || pixel_out_epoch_i == e[0]``
+     - binning.alone
+     - killed
+   * - M59
+     - cal_loader
+     - 368
+     - ``(pileup_q && !pileup_ready)``
+     - ``(pileup_q && pileup_ready)``
+     - unit.cal_loader
+     - killed
+   * - M60
+     - ingress
+     - 287
+     - ``row_wide_q <= wide && header_row_modes_i;``
+     - ``row_wide_q <= wide;``
+     - neighbour.row_wide
+     - killed
+   * - M61
+     - binning
+     - 77
+     - ``result.starved = '1;``
+     - ``result.starved = '0;``
+     - unit.binning
+     - killed
+   * - M62
+     - log_unit
+     - 197
+     - ``lookup_exponent_term_q + LOG_W'(lookup_base_q)``
+     - ``lookup_exponent_term_q - LOG_W'(lookup_base_q)``
+     - unit.log_unit
+     - killed
+   * - M63
+     - view_seq
+     - 183
+     - ``in_flight_q[e] + FLIGHT_W'(flight_step[e])``
+     - ``in_flight_q[e] - FLIGHT_W'(flight_step[e])``
+     - binning.alone
+     - killed
+   * - M64
+     - binning
+     - 242
+     - ``in_row_odd ? in_pair + 1'b1 : '0``
+     - ``in_row_odd ? in_pair - 1'b1 : '0``
+     - unit.binning
+     - killed
+   * - M65
+     - binning
+     - 90
+     - ``first.count[b] + second.count[b]``
+     - ``first.count[b] - second.count[b]``
+     - unit.binning
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
@@ -459,8 +562,15 @@ rows of charge-sharing compensation, 9 were killed by their first test and M41 w
 equivalent by a miter. The first of those kills came from every test of the row's unit,
 ``test_charge_sharing`` of ``unit.log_norm`` and the release checks of ``unit.neighbour``
 included. Of the ten rows of pile-up correction, 9 were killed by their first test and M52 was
-proved equivalent by a miter. The table holds 50 rows, 45 killed, 4 proved equivalent and 1
-waived. Five rows left the table:
+proved equivalent by a miter. Every one of the ten rows of binning was killed by its first test.
+M58 tripped the in-flight assertions of ``pmd_view_seq`` and ``pmd_top`` and then the
+testbench's cycle limit (LOAD_STATUS still busy after 200,000 cycles), and M63 tripped the
+in-flight assertion of ``pmd_top``. M57 was killed by ``test_charge_sharing`` of
+``unit.log_norm``, because the inverted block test clamps the share level of every pixel,
+blocks or not, and the first checks to fail were those of a charge-sharing pixel. M59 lies on the
+mode-fault line that binning extended, but its fault falls on the pile-up term, and
+``test_pileup_image`` of ``unit.cal_loader`` caught it. The table holds 60 rows, 55 killed, 4
+proved equivalent and 1 waived. Five rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
