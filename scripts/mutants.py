@@ -468,8 +468,8 @@ def new_row(identifier, by_key, key, kind, tests=None):
 def changed_lines(commit):
     """Keys of the lines of rtl/ that were added or rewritten since commit. A line that only
     moved within its own text (realigned or reindented) is not a change."""
-    result = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "-w", "--no-color", commit, "--", "rtl/"],
-                            capture_output=True, text=True, check=True)
+    command = ["git", "-C", str(ROOT), "diff", "-U0", "-w", "--no-color", commit, "--", "rtl/"]
+    result = subprocess.run(command, capture_output=True, text=True, check=True)
     keys = set()
     name = None
     for line in result.stdout.splitlines():
