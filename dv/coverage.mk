@@ -16,6 +16,9 @@ COVERAGE_WALL_LIMIT ?= 1800
 COVERAGE_VERILATOR_OPTIONS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --timescale $(SIM_TIMESCALE) --assert --coverage-line --coverage-user \
   --x-initial unique -Wno-UNOPTFLAT -Irtl
+# The models build with -O1 in place of Verilator's -Os, which takes a quarter longer to compile
+# and gives no faster run.
+COVERAGE_OPT := -O1
 COCOTB_LIB_DIR = $(shell $(COCOTB_CONFIG) --lib-dir)
 COCOTB_VERILATOR_MAIN = $(shell $(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp
 
@@ -34,7 +37,7 @@ $(COVERAGE_DIR)/model/$(1)/Vtop: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(COVERA
 	  $(call build_sources,$(1)) $(COVERAGE_BIND) $$(COCOTB_VERILATOR_MAIN) \
 	  > $(COVERAGE_DIR)/model/$(1).log 2>&1 \
 	  || { tail -n 40 $(COVERAGE_DIR)/model/$(1).log; exit 1; }
-	@$(MAKE) --no-print-directory -s -C $(COVERAGE_DIR)/model/$(1) -f Vtop.mk \
+	@$(MAKE) --no-print-directory -s -C $(COVERAGE_DIR)/model/$(1) -f Vtop.mk OPT_FAST=$(COVERAGE_OPT) \
 	  >> $(COVERAGE_DIR)/model/$(1).log 2>&1 \
 	  || { tail -n 40 $(COVERAGE_DIR)/model/$(1).log; exit 1; }
 endef
