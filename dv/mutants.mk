@@ -7,7 +7,10 @@ MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_WALL_LIMIT ?= 600
 MUTANTS_HELD :=
 MUTANT_IDS := $(shell sed -n '2,$$p' dv/mutants.tsv | cut -f1)
-MUTANTS_RUN = $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT) \
+# A cocotb test stops at its first failed case, which already kills the row. A test that passes
+# still runs every case, so the baselines are unchanged.
+MUTANTS_STOP := COCOTB_MAX_FAILURES=1
+MUTANTS_RUN = $(MUTANTS_STOP) $(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --wall-limit $(MUTANTS_WALL_LIMIT) \
   --known dv/known_issues.txt
 
 # tests added for rows that survived their first test
@@ -21,7 +24,7 @@ mutants:
 	@$(MUTANTS_RUN) --jobs $(MUTANTS_JOBS) --first-draw $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
 
 mutants-full:
-	@$(PYTHON) scripts/mutants.py run --build $(MUTANTS_FULL_DIR) --wall-limit $(MUTANTS_WALL_LIMIT) \
+	@$(MUTANTS_STOP) $(PYTHON) scripts/mutants.py run --build $(MUTANTS_FULL_DIR) --wall-limit $(MUTANTS_WALL_LIMIT) \
 	  --known dv/known_issues.txt --jobs $(MUTANTS_JOBS) $(if $(strip $(MUTANTS_HELD)),--hold $(MUTANTS_HELD))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
