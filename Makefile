@@ -199,9 +199,9 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 
 # FORMAL
 # Each task of a proof file is a job of its own, so that make spreads the tasks of one file over
-# the cores. Each job has a work folder of its own, status database included, because tasks that
-# share a folder prefix race on that database. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
-# formal-long.
+# the cores, and the jobs start longest first as the runs do. Each job has a work folder of its
+# own, status database included, because tasks that share a folder prefix race on that database.
+# Proofs under formal/*/long/ take longer than CI allows and run only by name or with formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
 FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/[ \t:].*//;/^$$/d;p}' $(1))
@@ -213,7 +213,8 @@ formal_name = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 formal_file = $(filter %/$(call formal_name,$(1)).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
 .PHONY: formal-long $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS))
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_ORDER := $(patsubst formal.%,%,$(filter formal.%,$(TEST_ORDER)))
+formal: $(call by_cost,$(addprefix formal-,$(FORMAL_JOBS)),formal-,$(FORMAL_ORDER))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
 
 formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))

@@ -2,13 +2,15 @@
 import argparse
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
 HEADER = """\
-# Wall-clock seconds of one run under make test and make coverage, longest test first. Written by
-# scripts/run_costs.py from the run folders of a finished make test, make regression or make
-# coverage; the Makefile starts runs in this order. A dash is a run with no coverage form.
+# Wall-clock seconds of one run under make test and make coverage, and the process seconds of one
+# proof (formal.JOB, from its log), longest first. Written by scripts/run_costs.py from the folders
+# of a finished make test, make regression, make coverage or make formal; the Makefile starts runs
+# and proofs in this order. A dash is a run with no coverage form.
 """
 
 
@@ -43,6 +45,18 @@ def measured(root):
     return costs
 
 
+def proof_seconds(root):
+    """Process seconds of each finished proof, from the summary line of its log."""
+    costs = {}
+    if root.is_dir():
+        for log in sorted(root.glob("*/logfile.txt")):
+            found = re.findall(r"summary: Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
+                               log.read_text(errors="replace"))
+            if found:
+                costs[f"formal.{log.parent.name}"] = int(found[-1])
+    return costs
+
+
 def read_table(path):
     table = {}
     if not path.exists():
@@ -70,6 +84,9 @@ def main():
         for name, seconds in measured(root).items():
             table.setdefault(name, [None, None])[column] = seconds
             updated += 1
+    for name, seconds in proof_seconds(arguments.build / "formal").items():
+        table.setdefault(name, [None, None])[0] = seconds
+        updated += 1
     if not updated:
         print(f"no finished run under {arguments.build}")
         return 1
