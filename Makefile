@@ -178,13 +178,17 @@ regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
 # CI
-# The CI targets run side by side under one make, so that the tail of one fills the cores of the
-# others. Each records its own result and time in $(BUILD)/ci, and ci fails if any failed. The
-# mutants keep half the cores, because each of their jobs is a make of its own.
+# The CI targets run side by side, so that the tail of one fills the cores of the others. Each
+# records its own result and time in $(BUILD)/ci, and ci fails if any failed. One recipe starts
+# them all, because a make that runs each as a prerequisite holds a job slot for every target it
+# has started, and on two cores make test would then run one simulation at a time. The mutants
+# keep half the cores, because each of their jobs is a make of its own.
 CI_TARGETS := coverage test formal mutants lint elab multipliers
 CI_DIR := $(BUILD)/ci
 .PHONY: ci $(addprefix ci-,$(CI_TARGETS))
-ci: $(addprefix ci-,$(CI_TARGETS))
+ci:
+	@mkdir -p $(CI_DIR) && rm -f $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_TARGETS)))
+	@for target in $(CI_TARGETS); do $(MAKE) --no-print-directory ci-$$target & done; wait
 	@for target in $(CI_TARGETS); do \
 	  echo "make $$target: $$(cat $(CI_DIR)/$$target.status 2>/dev/null || echo 'FAILED, no result')"; \
 	done
