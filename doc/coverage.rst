@@ -11,10 +11,20 @@ seed as the simulator runs, and merges the counts of all runs. The unit tests, t
 runs and the ``small.images`` run are not part of the figure, because their defines and extra
 files have no form in the coverage build.
 
-By default ``make coverage`` measures the CI list, as CI runs it, and the first line of its
-report says so. ``make coverage COVERAGE_LIST=full`` measures the CI list and the full list
-together, as ``make regression`` runs them. The runs start longest first, by the coverage column
-of ``dv/run_costs.txt``.
+By default ``make coverage`` measures the short list, as CI runs it, and the first line of its
+report says so. The short list is the CI list less the runs named in ``dv/coverage_skip.txt``.
+Every line, branch and cover point that one of those runs reaches is also reached by a run that
+stays, so the short list hits exactly the points that the whole CI list hits. The skipped runs
+still run in ``make test`` on the simulator, but CI no longer runs them on Verilator.
+``make coverage COVERAGE_LIST=ci`` measures the whole CI list, and ``make coverage-select`` then
+rewrites ``dv/coverage_skip.txt`` from its run folders: it keeps the runs that hit the most points
+for their cost until every point is hit, and drops any kept run that the later ones make
+redundant. A run that is not named in the file is measured, so new runs (those of
+``dv/top/tests_binning.mk`` among them) join the short list as they are added. A change of the RTL
+or the tests can leave a point that only a skipped run reaches, and the report then fails on it,
+so the selection is made again after such a change. ``make coverage COVERAGE_LIST=full`` measures the CI list and
+the full list together, as ``make regression`` runs them. The runs start longest first, by the
+coverage column of ``dv/run_costs.txt``.
 
 Run it as ``make -j$(nproc) coverage`` so that the runs share the machine's cores. The report is
 written to ``build/coverage/report``:

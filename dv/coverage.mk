@@ -89,17 +89,26 @@ $(eval top_test = $(value coverage_saved_top_test))
 $(eval sim_random_state = $(value coverage_saved_random_state))
 
 # LIST
-# By default the CI list is measured, as in CI. COVERAGE_LIST=full measures the CI and full lists
-# together.
-COVERAGE_LIST ?= ci
+# By default the short list is measured: the CI list less the runs of dv/coverage_skip.txt, whose
+# lines, branches and cover points the other runs hit too. COVERAGE_LIST=ci measures the whole CI
+# list, and COVERAGE_LIST=full the CI and full lists together.
+COVERAGE_SKIP_FILE := dv/coverage_skip.txt
+COVERAGE_SKIP := $(shell sed -e 's/\#.*//' $(COVERAGE_SKIP_FILE))
+COVERAGE_CI_RUNS := $(filter-out $(FULL_RUNS),$(COVERAGE_RUN_NAMES))
+$(if $(filter-out $(COVERAGE_CI_RUNS),$(COVERAGE_SKIP)),\
+  $(error $(COVERAGE_SKIP_FILE) names runs outside the CI list: $(filter-out $(COVERAGE_CI_RUNS),$(COVERAGE_SKIP))))
+COVERAGE_LIST ?= short
 ifeq ($(COVERAGE_LIST),full)
 COVERAGE_RUNS := $(COVERAGE_RUN_NAMES)
 COVERAGE_TITLE := coverage of the CI and full lists
 else ifeq ($(COVERAGE_LIST),ci)
-COVERAGE_RUNS := $(filter-out $(FULL_RUNS),$(COVERAGE_RUN_NAMES))
+COVERAGE_RUNS := $(COVERAGE_CI_RUNS)
 COVERAGE_TITLE := coverage of the CI list
+else ifeq ($(COVERAGE_LIST),short)
+COVERAGE_RUNS := $(filter-out $(COVERAGE_SKIP),$(COVERAGE_CI_RUNS))
+COVERAGE_TITLE := coverage of the short list
 else
-$(error COVERAGE_LIST is ci or full, not "$(COVERAGE_LIST)")
+$(error COVERAGE_LIST is short, ci or full, not "$(COVERAGE_LIST)")
 endif
 COVERAGE_ORDER := $(call costly_first,3)
 
@@ -115,3 +124,10 @@ coverage: $(call by_cost,$(addprefix coverage-run-,$(COVERAGE_RUNS)),coverage-ru
 	  --tests $(COVERAGE_DIR)/tests.txt --tests-status $(COVERAGE_DIR)/tests_status \
 	  --output $(COVERAGE_DIR)/report \
 	  $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DIR)/runs/$(run))
+
+# The runs of the CI list that the others make redundant, from the folders of a finished
+# make coverage COVERAGE_LIST=ci.
+.PHONY: coverage-select
+coverage-select:
+	@$(PYTHON) scripts/coverage_report.py --select $(COVERAGE_SKIP_FILE) --costs $(RUN_COSTS) \
+	  $(foreach run,$(COVERAGE_CI_RUNS),$(COVERAGE_DIR)/runs/$(run))

@@ -254,19 +254,96 @@ def cover_results(points, expected):
     return results, unlisted
 
 
+# SELECTION
+def hit_set(run):
+    path = run / "coverage.dat"
+    if not path.is_file():
+        raise ReportError(f"no coverage data from {run}")
+    points = collapse(read_points(path))
+    if not points:
+        raise ReportError(f"no coverage points in {path}")
+    return {tuple((name, value) for name, value in fields.items() if name != "count")
+            for fields in points if fields["count"] > 0}
+
+
+def read_costs(path):
+    costs = {}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 3:
+            raise ReportError(f"{path}:{number}: expected a run and two costs")
+        if fields[2] != "-":
+            costs[fields[0]] = int(fields[2])
+    return costs
+
+
+def select(runs, costs):
+    """Runs that together hit every point that any of the runs hits, cheapest cover first."""
+    unknown = sorted(run.name for run in runs if run.name not in costs)
+    if unknown:
+        raise ReportError("no coverage cost for " + ", ".join(unknown))
+    sets = {run.name: hit_set(run) for run in runs}
+    everything = set().union(*sets.values())
+    kept = []
+    covered = set()
+    while covered != everything:
+        name = max(sorted(set(sets) - set(kept)),
+                   key=lambda name: len(sets[name] - covered) / max(costs[name], 1))
+        kept.append(name)
+        covered |= sets[name]
+
+    # a run that the later choices made redundant is dropped, the costliest first
+    for name in sorted(kept, key=lambda name: (-costs[name], name)):
+        others = [other for other in kept if other != name]
+        if set().union(*(sets[other] for other in others)) == everything:
+            kept = others
+    return sorted(kept), sorted(set(sets) - set(kept)), len(everything)
+
+
+SELECTION_HEADER = """\
+# CI runs that make coverage leaves out, because the other runs of the CI list hit every line,
+# branch and cover point that they hit. Written by scripts/coverage_report.py --select from the
+# run folders of make coverage COVERAGE_LIST=ci (make coverage-select).
+"""
+
+
+def main_select(arguments):
+    try:
+        costs = read_costs(arguments.costs)
+        kept, dropped, total = select(arguments.runs, costs)
+    except (ReportError, OSError) as error:
+        print(f"coverage: {error}")
+        return 1
+    arguments.select.write_text(SELECTION_HEADER + "".join(f"{name}\n" for name in dropped))
+    seconds = sum(costs[name] for name in kept)
+    print(f"{len(kept)} of {len(arguments.runs)} runs hit all {total} points hit "
+          f"({seconds} of {sum(costs[run.name] for run in arguments.runs)} s), "
+          f"{len(dropped)} written to {arguments.select}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--title", default="coverage")
-    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--target", type=float)
     parser.add_argument("--sources", default="rtl")
-    parser.add_argument("--exclusions", type=pathlib.Path, required=True)
-    parser.add_argument("--cover-points", type=pathlib.Path, required=True)
+    parser.add_argument("--exclusions", type=pathlib.Path)
+    parser.add_argument("--cover-points", type=pathlib.Path)
     parser.add_argument("--tests", type=pathlib.Path)
     parser.add_argument("--tests-status", type=pathlib.Path)
-    parser.add_argument("--output", type=pathlib.Path, required=True)
+    parser.add_argument("--output", type=pathlib.Path)
+    parser.add_argument("--select", type=pathlib.Path, help="write the runs that can be left out")
+    parser.add_argument("--costs", type=pathlib.Path, default=pathlib.Path("dv/run_costs.txt"))
     parser.add_argument("runs", nargs="+", type=pathlib.Path)
     arguments = parser.parse_args()
+    if arguments.select is not None:
+        return main_select(arguments)
+    for option in ("target", "exclusions", "cover_points", "output"):
+        if getattr(arguments, option) is None:
+            parser.error(f"--{option.replace('_', '-')} is required")
 
     arguments.output.mkdir(parents=True, exist_ok=True)
     failures = []
