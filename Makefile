@@ -186,13 +186,17 @@ regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
 # CI
-# The CI targets run side by side under one make, so that the tail of one fills the cores of the
-# others. Each records its own result and time in $(BUILD)/ci, and ci fails if any failed. The
-# mutants keep half the cores, because each of their jobs is a make of its own.
+# The CI targets run side by side, so that the tail of one fills the cores of the others. Each
+# records its own result and time in $(BUILD)/ci, and ci fails if any failed. One recipe starts
+# them all, because a make that runs each as a prerequisite holds a job slot for every target it
+# has started, and on two cores make test would then run one simulation at a time. The mutants
+# keep half the cores, because each of their jobs is a make of its own.
 CI_TARGETS := coverage test formal mutants lint elab multipliers
 CI_DIR := $(BUILD)/ci
 .PHONY: ci $(addprefix ci-,$(CI_TARGETS))
-ci: $(addprefix ci-,$(CI_TARGETS))
+ci:
+	@mkdir -p $(CI_DIR) && rm -f $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_TARGETS)))
+	@for target in $(CI_TARGETS); do $(MAKE) --no-print-directory ci-$$target & done; wait
 	@for target in $(CI_TARGETS); do \
 	  echo "make $$target: $$(cat $(CI_DIR)/$$target.status 2>/dev/null || echo 'FAILED, no result')"; \
 	done
@@ -207,9 +211,9 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 
 # FORMAL
 # Each task of a proof file is a job of its own, so that make spreads the tasks of one file over
-# the cores. Each job has a work folder of its own, status database included, because tasks that
-# share a folder prefix race on that database. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
-# formal-long.
+# the cores, and the jobs start longest first as the runs do. Each job has a work folder of its
+# own, status database included, because tasks that share a folder prefix race on that database.
+# Proofs under formal/*/long/ take longer than CI allows and run only by name or with formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
 FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/[ \t:].*//;/^$$/d;p}' $(1))
@@ -221,7 +225,8 @@ formal_name = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 formal_file = $(filter %/$(call formal_name,$(1)).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
 .PHONY: formal-long $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS))
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_ORDER := $(patsubst formal.%,%,$(filter formal.%,$(TEST_ORDER)))
+formal: $(call by_cost,$(addprefix formal-,$(FORMAL_JOBS)),formal-,$(FORMAL_ORDER))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
 
 formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))
