@@ -135,11 +135,12 @@ $(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/f
 $(eval $(call sv_unit,unit.ram_wrappers.read_x,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS +define+PMD_MACRO_READ_X))
 $(foreach lanes,4 8 16,$(eval $(call sv_unit,unit.rotator.lanes$(lanes),tb_rotator_check,formal/rotator/files.f,1,+define+PMD_LANES=$(lanes))))
 
-# Neighbour unit: default, a small ROW_MAX, BINS 2, and a reset test from random state
+# Neighbour and binning units in series: default, a small ROW_MAX, BINS 2, and the reset tests from
+# random state
 $(eval $(call cocotb_unit,unit.neighbour,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,))
 $(eval $(call cocotb_unit,unit.neighbour.row8,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_ROW_MAX=8))
 $(eval $(call cocotb_unit,unit.neighbour.bins2,dv/unit/neighbour,tb_neighbour,dv/unit/neighbour/files.f,test_neighbour_unit,+define+PMD_BINS=2 +define+PMD_LANES=4))
-$(eval $(call cocotb_run,unit.neighbour.random_start,tb_neighbour,-f dv/unit/neighbour/files.f,test_neighbour_unit,$(CURDIR)/dv/unit/neighbour:$(DV_PYTHONPATH),reset_mid_traffic,1,$(call sim_random_state,7,pmd_neighbour)))
+$(eval $(call cocotb_run,unit.neighbour.random_start,tb_neighbour,-f dv/unit/neighbour/files.f,test_neighbour_unit,$(CURDIR)/dv/unit/neighbour:$(DV_PYTHONPATH),reset_mid_traffic|binning_reset,1,$(call sim_random_state,7,pmd_neighbour) $(call sim_random_state,7,pmd_binning)))
 
 # Block formation of binning: default, ROW_MAX 4, BINS 6, and macro models that read unknown data
 # outside the cycle after a read
@@ -185,13 +186,17 @@ regression: $(call by_cost,$(RUN_TARGETS),run-,$(TEST_ORDER))
 	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(TEST_DIR)/regression.txt $(RUNS)
 
 # CI
-# The CI targets run side by side under one make, so that the tail of one fills the cores of the
-# others. Each records its own result and time in $(BUILD)/ci, and ci fails if any failed. The
-# mutants keep half the cores, because each of their jobs is a make of its own.
+# The CI targets run side by side, so that the tail of one fills the cores of the others. Each
+# records its own result and time in $(BUILD)/ci, and ci fails if any failed. One recipe starts
+# them all, because a make that runs each as a prerequisite holds a job slot for every target it
+# has started, and on two cores make test would then run one simulation at a time. The mutants
+# keep half the cores, because each of their jobs is a make of its own.
 CI_TARGETS := coverage test formal mutants lint elab multipliers
 CI_DIR := $(BUILD)/ci
 .PHONY: ci $(addprefix ci-,$(CI_TARGETS))
-ci: $(addprefix ci-,$(CI_TARGETS))
+ci:
+	@mkdir -p $(CI_DIR) && rm -f $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_TARGETS)))
+	@for target in $(CI_TARGETS); do $(MAKE) --no-print-directory ci-$$target & done; wait
 	@for target in $(CI_TARGETS); do \
 	  echo "make $$target: $$(cat $(CI_DIR)/$$target.status 2>/dev/null || echo 'FAILED, no result')"; \
 	done
@@ -206,9 +211,9 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 
 # FORMAL
 # Each task of a proof file is a job of its own, so that make spreads the tasks of one file over
-# the cores. Each job has a work folder of its own, status database included, because tasks that
-# share a folder prefix race on that database. Proofs under formal/*/long/ take longer than CI allows and run only by name or with
-# formal-long.
+# the cores, and the jobs start longest first as the runs do. Each job has a work folder of its
+# own, status database included, because tasks that share a folder prefix race on that database.
+# Proofs under formal/*/long/ take longer than CI allows and run only by name or with formal-long.
 FORMAL_FILES := $(wildcard formal/*.sby formal/*/*.sby)
 FORMAL_LONG_FILES := $(wildcard formal/*/long/*.sby)
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/[ \t:].*//;/^$$/d;p}' $(1))
@@ -220,7 +225,8 @@ formal_name = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 formal_file = $(filter %/$(call formal_name,$(1)).sby,$(FORMAL_FILES) $(FORMAL_LONG_FILES))
 .PHONY: formal-long $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS))
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_ORDER := $(patsubst formal.%,%,$(filter formal.%,$(TEST_ORDER)))
+formal: $(call by_cost,$(addprefix formal-,$(FORMAL_JOBS)),formal-,$(FORMAL_ORDER))
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof under formal/"; exit 1; }
 
 formal-long: $(addprefix formal-,$(FORMAL_LONG_JOBS))

@@ -119,8 +119,8 @@ BH = ceil(H / 2), a binned view of PPV input pixels takes at most
    BH * (W * F + max(W * F, BW * ROUNDS(d) + F)) + W * F + 2
 
 cycles between equivalent points of consecutive back-to-back views. At the
-default build and degree 3 with W = 64 and PPV = 4,096 this is 27,394 cycles
-(6.69 an input pixel) with binning alone and 49,922 cycles (12.19 an input
+default build and degree 3 with W = 64 and PPV = 4,096 this is 27,202 cycles
+(6.64 an input pixel) with binning alone and 49,922 cycles (12.19 an input
 pixel) with binning and charge sharing or pile-up correction, both inside
 the 14 cycles an input pixel of a view without binning. The
 ``throughput.binning`` and ``throughput.binning.all_modes`` runs check the
@@ -526,6 +526,12 @@ Its behaviour is seen at the ports as follows:
   row that follows the flush of a view with charge sharing. With the output
   ready in every cycle, a flushed row otherwise leaves one pixel every 2
   cycles, and 4 across a row boundary.
+* These delays are counted at the output of the neighbour window. The block
+  formation after it (see 2x2 binning) passes a pixel of a view without
+  binning through one more register, so at the input of the log unit the
+  delay is 10 cycles and the gap stays 6. A pixel of a view with every mode
+  off reaches the log unit 3 cycles after it reaches an empty neighbour
+  unit, with the output ready.
 * The first row of the next view is accepted while the last rows of a view
   are released. With the output not stalled, it waits only where a new
   pixel would overwrite a line-buffer entry that a held pixel still needs.
