@@ -216,7 +216,7 @@ of one job side by side.
        handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
-     - 8 and 22
+     - 10 and 25
    * - ``binning`` (order, members, latency, latency_row8)
      - pmd_binning
      - the beats of every view leave after those of the view before, with the view's epoch and
@@ -230,7 +230,7 @@ of one job side by side.
        at ROW_MAX 4 and 31 at ROW_MAX 8
      - as ``binning`` (wait), ROW_MAX 8 for ``latency_row8`` only
      - abc bmc3, bounded, depth 11 (order), 9 (members), 34 (latency) and 40 (latency_row8)
-     - 138, 35, 55 and 17
+     - 106, 22, 64 and 36
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
@@ -238,7 +238,7 @@ of one job side by side.
        binned view's epoch is zero while a block of the view is still to leave
      - as above
      - smtbmc cover, depth 30
-     - 9
+     - 6
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -277,9 +277,8 @@ because their 471 s of one core would lengthen CI on two cores, and the mutant r
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
-The ``binning`` tasks were added later. Their ROW_MAX 4 tasks were timed in one ``make -j3`` run
-of their own five jobs (``make formal-binning.order`` and the other four), 140 s in all, and the
-two ROW_MAX 8 tasks in a second run of their own, 23 s.
+The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own seven jobs
+(``make formal-binning.order`` and the other six), 108 s in all.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
