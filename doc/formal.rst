@@ -452,6 +452,12 @@ Limits
   bad bit), the good-member count and the sums are not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
   fails and one of 11 cycles passes, and 7 to 10 were not tried.
+* Several ``binning`` properties have no concurrent twin in pmd_binning yet: the tag of an
+  unbinned pixel, the last index PPV - 1 of an unbinned view, the row end of a block, the epoch
+  of every beat, no beat before it is due, the members of each block (only their sum is
+  checked), the in-flight count at the unit's boundary and the latency after due (the unit's
+  own check measures from the issue of a beat). The input wait has its twin,
+  ``input_wait_bounded``.
 * The harness's in-flight count of a binned view's epoch can reach zero while a block of the
   view formed only from positions past the view is still to leave the binning unit (reached by
   the cover task: W = 3 and a view of one pixel, whose block 1 leaves after block 0 has taken
