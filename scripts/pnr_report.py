@@ -67,6 +67,36 @@ def corner_timing(found, path):
     return worst
 
 
+def port_paths(found, path):
+    """{(start, end): {corner check: (slack, input delay, output delay)}} of the port pairs."""
+    pairs = {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            name = f"{corner} {check} ports"
+            where = f"{path}: {name}"
+            text = section(found, name, path)
+            count = int(figure(text, r"port pairs (\d+)", where))
+            blocks = re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]
+            if len(blocks) != count:
+                raise ReportError(f"{where}: {len(blocks)} paths for {count} port pairs")
+            for block in blocks:
+                start = re.search(r"^Startpoint: (\S+) \(input port", block, re.M)
+                end = re.search(r"^Endpoint: (\S+) \(output port", block, re.M)
+                inputs = re.search(r"^\s*" + NUMBER + r"\s+" + NUMBER + r" [v^] input external delay",
+                                   block, re.M)
+                outputs = re.search(r"^\s*" + NUMBER + r"\s+" + NUMBER + r"\s+output external delay",
+                                    block, re.M)
+                slack = re.search(r"^\s*" + NUMBER + r"\s+slack \((MET|VIOLATED)\)\s*$", block,
+                                  re.M)
+                if not (start and end and inputs and outputs and slack):
+                    raise ReportError(f"{where}: a port path does not parse")
+                # the report gives the output delay as its share of the required time
+                output_delay = abs(float(outputs.group(1)))
+                pairs.setdefault((start.group(1), end.group(1)), {})[f"{corner} {check}"] = (
+                    float(slack.group(1)), float(inputs.group(1)), output_delay)
+    return pairs
+
+
 def figure(text, pattern, where):
     match = re.search(r"^" + pattern + r"\s*$", text, re.M)
     if not match:
@@ -106,6 +136,20 @@ def print_area(figures):
     print(f"  utilization     {figures['utilization']:9.1f} %")
 
 
+def print_port_paths(pairs):
+    print("port to port paths (slack, input and output delay, ps)")
+    if not pairs:
+        print("  none")
+    for (start, end), checks in sorted(pairs.items()):
+        print(f"  {start} -> {end}")
+        for name in (f"{corner} {check}" for corner in CORNERS for check in CHECKS):
+            if name not in checks:
+                print(f"    {name:9} no path")
+                continue
+            slack, input_delay, output_delay = checks[name]
+            print(f"    {name:9} slack {slack:8.1f}  input {input_delay:6.1f}  output {output_delay:6.1f}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="report folder of the run")
@@ -128,6 +172,7 @@ def main():
         unrouted = int(figure(routing, r"unrouted nets (\d+)", signoff_path))
         joined = figure(routing, r"all pins joined (yes|no)", signoff_path) == "yes"
         areas = area_figures(found, signoff_path)
+        ports = port_paths(found, signoff_path)
     except ReportError as error:
         print(f"layout report: {error}")
         print("layout sign-off failed")
@@ -137,6 +182,7 @@ def main():
     print(f"  unrouted nets   {unrouted}")
     print(f"  all pins joined {'yes' if joined else 'no'}")
     print_area(areas)
+    print_port_paths(ports)
 
     failures = [f"{name} slack {slack:.1f} ps" for name, (slack, *_) in worst.items() if slack < 0]
     if unrouted:

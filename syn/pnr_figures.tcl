@@ -62,3 +62,32 @@ proc write_area { file } {
   append_line $file [format "cell area %.1f um^2" $cell_area]
   append_line $file [format "utilization %.1f %%" $utilization]
 }
+
+# PORT TO PORT
+# The worst path of every pair of an input and an output port, taken by bus, so that the
+# port section of the specification can give each its slack and its budget.
+proc write_port_paths { file } {
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set worst {}
+      foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
+                          -from [all_inputs] -to [all_outputs] -group_path_count 100000 \
+                          -endpoint_path_count 100000 -unique_paths_to_endpoint] {
+        set start [get_full_name [get_property $path_end startpoint]]
+        set end [get_full_name [get_property $path_end endpoint]]
+        set slack [get_property $path_end slack]
+        set key [list [regsub {\[\d+\]$} $start ""] [regsub {\[\d+\]$} $end ""]]
+        if { ![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0] } {
+          dict set worst $key [list $slack $start $end]
+        }
+      }
+      append_line $file "\n=== $corner $check ports"
+      append_line $file "port pairs [dict size $worst]"
+      dict for {key value} $worst {
+        lassign $value slack start end
+        report_checks -path_delay $delay -corner $corner -from [get_ports $start] \
+          -to [get_ports $end] -format full -digits 1 >> $file
+      }
+    }
+  }
+}
