@@ -47,7 +47,8 @@ every output                    705 ps (30%)  0 ps          the receiver's setup
                                                             false path
 =============================== ============= ============= =========================================
 
-Inputs are driven by a ``BUFx2`` cell and outputs carry 4 fF.
+Inputs are driven by a ``BUFx2`` cell and outputs carry 4 fF. A path from an input straight to an
+output has both budgets against it, and "Port to port paths" under Layout gives the slack of each.
 
 The only timing exception is ``set_false_path -from rst_ni``. The pin is asynchronous and clears
 just the two flops of the reset synchronizer, which release the internal reset on the clock. The
@@ -121,9 +122,11 @@ Choices
 
 The choice for every memory of the default build, with the next best kind, both by the cost above.
 The PILEUP table of the rate corrector is a ``pmd_ram_1r1w`` of 2 x 32 x 2^clog2(BINS - 1) words
-of 48 bits. The figures of ``make synth`` and ``make pnr`` under "With the full macro catalogue"
-and its layout were measured before the table was added, and those under "With pile-up
-correction" include it.
+of 48 bits. The row RAM of the binning unit is a ``pmd_ram_1p`` of ROW_MAX / 2 words, one for
+each column pair of the even row, that hold the pair's partial sums (286 bits at BINS 4, 356 at
+BINS 5). The figures of ``make synth`` and ``make pnr`` under "With the full macro catalogue" and
+its layout were measured before the PILEUP table was added, those under "With pile-up correction"
+include it, and those under "With 2x2 binning" include both.
 
 ===================== ========== ==== ========================== ========= =========================
 Memory                Words      Port Choice                     Footprint Next best (um2)
@@ -145,13 +148,16 @@ payload store         64 x 30    1p   2 ``fakeram_64x20``        283       2 ``f
                                                                            flops 1,114
 pile-up table         256 x 48   1r1w 2 ``fakeregfile_128x64``   930       4 ``fakeregfile_64x64``
                                                                            1,582
+binning row RAM       32 x 286   1p   7 ``fakeram_32x46``        1,073     7 ``fakeregfile_32x46``
+                                                                           1,468
 ===================== ========== ==== ========================== ========= =========================
 
 The two copies of the bad-pixel map and of the rate table share one RAM each, with the copy as the
 top address bit. The coefficient banks pack two 24-bit words into each row of a register file. No
-array of the default build is left in flops. Without the pile-up table, the macros of the default
-build take 50,664 um2 of footprint, where those of the earlier text took 53,525 um2 besides 864 um2
-of flops. The line buffers alone shrink from 3,411 um2 (six ``fakeram7_256x32``, three quarters of
+array of the default build is left in flops. The row RAM would take 5,308 um2 as flops. With the
+pile-up table and the row RAM, the macros of the default build take 52,667 um2 of footprint.
+Without either of them they take 50,664 um2, where those of the earlier text took 53,525 um2
+besides 864 um2 of flops. The line buffers alone shrink from 3,411 um2 (six ``fakeram7_256x32``, three quarters of
 each never addressed) to 1,118 um2.
 
 The LANES 16 build (ROW_MAX 256, BINS 5, degree 4, 16,384 pixels) takes these:
@@ -176,7 +182,13 @@ payload store         256 x 33   1p   1 ``fakeram7_256x34``      595       2 ``f
                                                                            930
 pile-up table         256 x 48   1r1w 2 ``fakeregfile_128x64``   930       4 ``fakeregfile_64x64``
                                                                            1,582
+binning row RAM       128 x 356  1p   6 ``fakeregfile_128x64``   2,788     6 ``fakeram7_128x64``
+                                                                           3,183
 ===================== ========== ==== ========================== ========= =========================
+
+The next best kind of the row RAM at ROW_MAX 256 is one that the wrappers leave out. Of the kinds
+that they take, 12 ``fakeregfile_64x64`` (4,746 um2) come next. Because the row RAM takes register
+files there, the one-port wrapper hands it to ``pmd_ram_1r1w``.
 
 Only the default build is synthesized and laid out. The layout's column floorplan, not the
 footprint, decides the core area. At the default build it bears out the footprint's choice, as
@@ -213,8 +225,8 @@ Macro                  Runs with the block's memories
 ``fakeram7_64x21``     ``macros.unit.neighbour.bins2``, ``macros.soak.neighbour.bins2`` (line
                        buffers)
 ``fakeram7_64x25``     ``macros.unit.neighbour.lanes4`` (payload store)
-``fakeram_32x46``      ``macros.lanes4.views`` (group map), ``macros.unit.neighbour.row8`` (line
-                       buffers)
+``fakeram_32x46``      ``macros.unit.binning`` (row RAM), ``macros.lanes4.views`` (group map),
+                       ``macros.unit.neighbour.row8`` (line buffers)
 ``fakeram7_256x34``    ``macros.unit.neighbour.lanes16`` (line buffers, payload store)
 ``fakeram7_2048x39``   ``macros.bins6.table_bursts_readback``, ``macros.unit.log_norm.bins6`` (air
                        references)
@@ -226,6 +238,11 @@ unit runs of the wrappers only. The neighbour unit uses its line buffers and pay
 with charge-sharing compensation on, so the top-level ``macros.*`` runs with the mode off do not
 reach them. The unit runs of the neighbour unit at BINS 6, LANES 4, LANES 16 and ROW_MAX 8 and
 ``macros.soak.neighbour.bins2`` are in the full list.
+
+On this text ``scripts/ram_tiling.py --check`` fails, because the committed table predates the
+binning unit and lacks the seven shapes of its row RAM (32 x 286 at the default build, 128 x 356
+at ROW_MAX 256, and five of the swept and unit builds). The wrappers' choice for the row RAM is
+therefore not compared in CI until the table is written again with ``--write``.
 
 Results
 -------
@@ -396,6 +413,35 @@ Flops                               13,714               ``make synth``
 =================================== ==================== ========================
 
 The macros are 108 ``fakeregfile_128x64``, six ``fakeram7_64x28`` and two ``fakeram_64x20``.
+
+With 2x2 binning
+~~~~~~~~~~~~~~~~
+
+The binning unit adds its row RAM (seven ``fakeram_32x46``, 433 um2), the pair accumulator, the
+block sums and a skid buffer of three 370-bit entries, which synthesis builds from flops. Flat
+build of commit 1587913:
+
+=================================== ==================== ========================
+Figure                              Value                Measured by
+=================================== ==================== ========================
+Worst slack (layout estimate)       +8 ps (met)          ``make synth``
+Latest path                         lane 0 ``depth_q``   ``make synth``
+                                    to ``s1_operand_q``
+                                    (pre-add and its
+                                    saturation)
+Cells                               71,177               ``make synth``
+Total area                          40,745 um2           ``make synth``
+Standard-cell area                  10,033 um2           ``make synth``
+Macro area                          30,712 um2           ``make synth``
+Flops                               16,248               ``make synth``
+=================================== ==================== ========================
+
+The macros are 108 ``fakeregfile_128x64``, seven ``fakeram_32x46``, six ``fakeram7_64x28`` and two
+``fakeram_64x20``, 123 in all. The sequential cells take 5,040 um2. Against the text before binning
+(62,106 cells and 38,997 um2 on commit 69b1fe5, see the README) the block has 9,071 more cells and
+1,748 um2 more area, 433 um2 of it macros. Synthesis finds 119 register bits that hold a
+constant (``u_binning.acc_q[222]`` among them) and removes them. ``make synth-units`` has not
+been run on this text, so the unit table below is that of release 1.0.
 
 Units
 -----
@@ -927,6 +973,90 @@ The worst sign-off paths are a lane multiply (WC setup, ``s1_x_q`` to ``s2_value
 ``m_axi_rdata`` input to the loader's beat register (WC hold) and a coefficient-bank read
 address (BC hold). The core is 6.4% smaller than the 60,584 um2 of the neighbour unit's text.
 ``make gatesim``, ``make xreset`` and ``make equivalence`` pass on the same text (see the README).
+
+With 2x2 binning
+~~~~~~~~~~~~~~~~
+
+The row RAM of the binning unit adds seven ``fakeram_32x46`` (6.08 x 11.2 um), so the layout has
+108 register files and 15 small RAMs. At the old core height of 282.96 um the four register files
+left over from full columns of eight fill the shared column together with the seven new RAMs and
+the two ``fakeram_64x20``, and four of the six ``fakeram7_64x28`` spill into a second shared column.
+By the rules of ``syn/pnr_macros.tcl`` that gives 15 columns and eight channels, and a core about
+225.8 um wide at 8.640 um channels (some 63,900 um2). We did not run that floorplan. Instead the
+core is 318.6 um high, which holds nine register files a column. The register files then fill
+12 columns exactly, and every small RAM goes into one shared column (166.8 um of its height), which
+gives 13 columns and seven channels of 8.640 um in a core of 191.7 x 318.6 um. The script is
+unchanged, and ``syn/config.mk`` lists the LEF and Liberty files of ``fakeram_32x46``. Density stays
+at 0.85.
+
+The first ``make pnr`` of these settings passed, on the netlist of ``make synth`` of commit
+1587913 (71,177 cells) with the layout settings of commit f4c4d23:
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              +200.5 ps     +214.8 ps     ``make pnr``
+WC hold slack               +0.4 ps       +40.8 ps      ``make pnr``
+BC setup slack              +592.8 ps     +602.8 ps     ``make pnr``
+BC hold slack               +4.9 ps       +16.3 ps      ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations                         0             ``make pnr``
+Core area                   61,076 um2    61,076 um2    ``make pnr``
+Macro area                  31,459 um2    31,459 um2    ``make pnr``
+Standard-cell area          11,947 um2    11,947 um2    ``make pnr``
+Utilization                 71.1%         71.1%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The core is 4,388 um2 (7.7%) larger than the 56,688 um2 at 73.1% of the text before binning. The
+worst paths at sign-off:
+
+=========== ================================================================================
+Check       Path
+=========== ================================================================================
+WC setup    ``u_horner_array`` lane 2, ``s1_x_q[4]`` to ``s2_value_q[39]`` (the multiply)
+WC hold     ``s_axis_tvalid`` to ``u_ingress.idle_count_q[21]``
+BC setup    ``s_axis_tvalid`` to ``s_axis_tready``, within the port budgets
+BC hold     ``u_neighbour.step_cell_q[65]`` to a line-buffer macro of ``u_neighbour``
+=========== ================================================================================
+
+The reset recovery checks meet by 1,253.8 ps at WC and the removal checks by 91.0 ps at BC. The
+routed netlist was proved against the RTL with the 123 macros compared at their pins. The flow
+took 14 min 23 s on three threads (9 min 45 s of it detailed route), and the whole target 16 min
+42 s, with a gate-level simulation and other jobs loading the machine. The router started from
+14,167 violations and, five iterations in, still had 1,772, of which 946 lay on M4 at the pins of
+the mirrored register-file column at x = 91.368 um, about 105 at each of its nine macros. It then
+cleared them all. The other mirrored columns stand on the same grid and had few, so that column's
+pins may again be the first to fail in a more crowded layout.
+
+Port to port paths
+~~~~~~~~~~~~~~~~~~
+
+``syn/pnr_signoff.tcl`` reports the worst path of every pair of an input and an output port
+at both corners, and ``scripts/pnr_report.py`` prints them. In this text only two inputs reach an
+output through logic alone, both to ``s_axis_tready``. Every other input, ``m_axis_tready``
+included, ends at registers. A port-to-port path has the period less the maximum input and output
+delays (2,350 - 705 - 705 = 940 ps) for setup, and the minimum input delay of 117.5 ps against an
+output minimum delay of 0 ps for hold. The constraints that the flow writes with the routed layout
+give each of the 195 input and 152 output bits other than ``clk_i`` its own minimum and maximum
+delay. From ``make pnr`` at sign-off:
+
+================================= ========== ========== ========== ==========
+Path                              WC setup   WC hold    BC setup   BC hold
+================================= ========== ========== ========== ==========
+``s_axis_tvalid`` to              +222.6 ps  +714.0 ps  +602.8 ps  +409.5 ps
+``s_axis_tready``
+``s_axis_tuser`` to               +374.7 ps  +584.4 ps  +673.2 ps  +340.7 ps
+``s_axis_tready``
+================================= ========== ========== ========== ==========
+
+The ``s_axis_tvalid`` path takes 717.4 ps of its 940 ps at WC. Eleven of its 21 cells are hold
+buffers (357 ps), four on the input net and seven after the second gate. The hold repair added them
+for paths from the port to registers (the worst WC hold path starts at ``s_axis_tvalid`` as well),
+and the path to the ready shares those nets. Its five logic gates take 182 ps, and the port
+buffers, rebuffers and wires the rest.
 
 Register files against RAMs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
