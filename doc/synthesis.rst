@@ -552,6 +552,26 @@ without TVALID. The RTL simulation hid this, because an unknown ``if`` condition
 ``else`` branch. The ingress now holds the ready low while TVALID is low, and ``make gatesim``
 passes (2,056 beats checked against the reference model, 52,428 cells).
 
+With 2x2 binning
+~~~~~~~~~~~~~~~~
+
+The three checks ran on the 71,177-cell netlist of commit 1587913, each in its own make call on
+the netlist of one ``make synth``, with other jobs loading the machine:
+
+========================= ============================================= =============== ==========
+Target                    What it runs                                  Result          Run time
+========================= ============================================= =============== ==========
+``make xreset``           as above                                      pass            2 s
+``make equivalence``      as above, 123 macros compared at their pins   equivalent      5 min 5 s
+                                                                        (exit 0)
+``make gatesim``          ``first_load_back_to_back``, 2,056 output     pass            38 min 52 s
+                          beats checked against the reference model
+========================= ============================================= =============== ==========
+
+The equivalence checker ran on one core. The test leaves MODES at its reset value, so binning is
+off and the gate-level run forms no block. The netlist's binning logic is covered there by the
+equivalence proof alone.
+
 Layout
 ------
 
@@ -989,8 +1009,9 @@ gives 13 columns and seven channels of 8.640 um in a core of 191.7 x 318.6 um. T
 unchanged, and ``syn/config.mk`` lists the LEF and Liberty files of ``fakeram_32x46``. Density stays
 at 0.85.
 
-The first ``make pnr`` of these settings passed, on the netlist of ``make synth`` of commit
-1587913 (71,177 cells) with the layout settings of commit f4c4d23:
+``make pnr`` passed at the first try of these settings. The figures are those of commit 6bcd7dd,
+whose RTL is that of 1587913, on the netlist of ``make synth`` (71,177 cells). An earlier run of the
+same settings gave the same layout at every step and the same figures:
 
 =========================== ============= ============= ==============
 Figure                      After global  Sign-off      Measured by
@@ -1023,13 +1044,15 @@ BC hold     ``u_neighbour.step_cell_q[65]`` to a line-buffer macro of ``u_neighb
 =========== ================================================================================
 
 The reset recovery checks meet by 1,253.8 ps at WC and the removal checks by 91.0 ps at BC. The
-routed netlist was proved against the RTL with the 123 macros compared at their pins. The flow
-took 14 min 23 s on three threads (9 min 45 s of it detailed route), and the whole target 16 min
-42 s, with a gate-level simulation and other jobs loading the machine. The router started from
-14,167 violations and, five iterations in, still had 1,772, of which 946 lay on M4 at the pins of
-the mirrored register-file column at x = 91.368 um, about 105 at each of its nine macros. It then
-cleared them all. The other mirrored columns stand on the same grid and had few, so that column's
-pins may again be the first to fail in a more crowded layout.
+routed netlist was proved against the RTL with the 123 macros compared at their pins. The flow took
+13 min 4 s on three threads (8 min 27 s of it detailed route), and the whole target 15 min 17 s,
+with other jobs loading the machine. The router started from 14,167 violations and, five iterations
+in, still had 1,772, of which 946 lay on M4 at the pins of the mirrored register-file column at x =
+91.368 um, about 105 at each of its nine macros. The R0 register-file columns had 50 to 90 each on
+M4 and the other mirrored columns five or fewer. The router then cleared them all. The other
+mirrored columns stand on the same grid, so we do not know why that column was slow to clear, and
+its pins may be the first to fail in a more crowded layout. The items under "Not run, or not judged"
+above hold for this layout as well.
 
 Port to port paths
 ~~~~~~~~~~~~~~~~~~
