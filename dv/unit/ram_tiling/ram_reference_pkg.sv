@@ -46,8 +46,9 @@ package ram_reference_pkg;
     int unsigned dual_words;
   } shape_t;
 
-  localparam int unsigned SHAPES = 48;
+  localparam int unsigned SHAPES = 55;
   localparam shape_t SHAPE[SHAPES] = '{
+      '{4, 286, -1, 0, 0, -1, 0, 0},  // flops, flops; ROW_MAX 8 u_binning.u_row_ram (1p)
       '{8, 30, -1, 0, 0, -1, 0, 0},  // flops, flops; ROW_MAX 8 u_neighbour.u_payload_ram (1p)
       '{8, 45, 0, 1, 1, -1, 0, 0},  // 1 fakeram_32x46, flops; probe
       '{8, 46, 0, 1, 1, 12, 1, 1},  // 1 fakeram_32x46, 1 fakeregfile_32x46; probe
@@ -56,6 +57,10 @@ package ram_reference_pkg;
       '{16, 15, -1, 0, 0, -1, 0, 0},  // flops, flops; probe
       '{16, 16, 1, 1, 1, -1, 0, 0},  // 1 fakeram_64x20, flops; probe
       '{32, 48, 0, 2, 1, 13, 1, 1},  // 2 fakeram_32x46, 1 fakeregfile_64x64; build_lanes4 u_coef_store.g_map.u_map (1p)
+      '{32, 146, 0, 4, 1, 12, 4, 1},  // 4 fakeram_32x46, 4 fakeregfile_32x46; build_bins2 u_binning.u_row_ram (1p)
+      '{32, 216, 0, 5, 1, 12, 5, 1},  // 5 fakeram_32x46, 5 fakeregfile_32x46; build_lanes4 u_binning.u_row_ram (1p)
+      '{32, 286, 0, 7, 1, 12, 7, 1},  // 7 fakeram_32x46, 7 fakeregfile_32x46; default u_binning.u_row_ram (1p)
+      '{32, 426, 0, 10, 1, 12, 10, 1},  // 10 fakeram_32x46, 10 fakeregfile_32x46; BINS 6 u_binning.u_row_ram (1p)
       '{64, 25, 4, 1, 1, 13, 1, 2},  // 1 fakeram7_64x25, 1 fakeregfile_64x64; build_lanes4 u_neighbour.u_payload_ram (1p)
       '{64, 28, 5, 1, 1, 13, 1, 2},  // 1 fakeram7_64x28, 1 fakeregfile_64x64; build_bins2 u_neighbour.u_payload_ram (1p)
       '{64, 30, 1, 2, 1, 13, 1, 2},  // 2 fakeram_64x20, 1 fakeregfile_64x64; default u_neighbour.u_payload_ram (1p)
@@ -66,11 +71,13 @@ package ram_reference_pkg;
       '{64, 64, 13, 1, 1, 13, 1, 1},  // 1 fakeregfile_64x64, 1 fakeregfile_64x64; probe
       '{64, 81, 5, 3, 1, 13, 2, 1},  // 3 fakeram7_64x28, 2 fakeregfile_64x64; default u_neighbour.g_line.u_line_ram (1p)
       '{64, 121, 13, 2, 1, 13, 2, 1},  // 2 fakeregfile_64x64, 2 fakeregfile_64x64; BINS 6 u_neighbour.g_line.u_line_ram (1p)
+      '{64, 426, 13, 7, 1, 13, 7, 1},  // 7 fakeregfile_64x64, 7 fakeregfile_64x64; build_bins6 u_binning.u_row_ram (1p)
       '{128, 11, 12, 1, 4, 12, 1, 4},  // 1 fakeregfile_32x46, 1 fakeregfile_32x46; probe
       '{128, 32, 13, 1, 2, 13, 1, 2},  // 1 fakeregfile_64x64, 1 fakeregfile_64x64; build_bins6 u_neighbour.u_payload_ram (1p)
       '{128, 48, 14, 1, 1, 14, 1, 1},  // 1 fakeregfile_128x64, 1 fakeregfile_128x64; default u_rate_corr.u_rate_ram (1r1w)
       '{128, 64, 14, 1, 1, 14, 1, 1},  // 1 fakeregfile_128x64, 1 fakeregfile_128x64; default u_neighbour.u_bad_ram (1r1w)
       '{128, 121, 14, 2, 1, 14, 2, 1},  // 2 fakeregfile_128x64, 2 fakeregfile_128x64; build_bins6 u_neighbour.g_line.u_line_ram (1p)
+      '{128, 356, 14, 6, 1, 14, 6, 1},  // 6 fakeregfile_128x64, 6 fakeregfile_128x64; build_lanes16 u_binning.u_row_ram (1p)
       '{256, 24, 14, 1, 2, 14, 1, 2},  // 1 fakeregfile_128x64, 1 fakeregfile_128x64; build_bins2 u_coef_store.g_bank.u_bank (1r1w)
       '{256, 31, 14, 1, 2, 14, 1, 2},  // 1 fakeregfile_128x64, 1 fakeregfile_128x64; BINS 5, LANES 16, ROW_MAX 256 u_neighbour.u_payload_ram (1p)
       '{256, 33, 7, 1, 1, 14, 2, 1},  // 1 fakeram7_256x34, 2 fakeregfile_128x64; build_lanes16 u_neighbour.u_payload_ram (1p)
