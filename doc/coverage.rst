@@ -210,8 +210,11 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 335 in the CI list, counting
-each lane and phase of every build.
+their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 335 points of the groups
+before 2x2 binning in the CI list, counting each lane and phase of every build. It has not been run
+since the 24 binning points were added. We measured those with the coverage form of the 22 binning
+runs of ``dv/top/tests_binning.mk`` alone (their ``coverage-run-`` targets, then
+``scripts/coverage_report.py`` over their run folders), and these runs hit all 24.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +252,12 @@ each lane and phase of every build.
        PILEUP) left clear by an aborted list
      - 15
      - 15
+   * - 2x2 binning: formed blocks with 0 to 4 good members and one only past the view, each
+       cause of a missing member, binned views of one row, odd width and odd height, a binning
+       switch each way with and without beats of the view before in the unit, the three refused
+       lists, ROW_WIDE with binning, and a bad block replaced and one left unreplaceable
+     - 24
+     - 24
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
@@ -273,6 +282,31 @@ the pixel before reaches its release age by the next handshake, so
 cleared by an aborted list when it was set before the list began and is clear when the list ends
 with an error.
 
+The binning points watch the block formation, the replacer's output and the loader. The good
+members of a block are counted on the block formation's output beat, and the block only past the
+view is a PADDED beat whose in-flight change is +1. A bad or padded member is counted when it enters
+the unit. A member past the view is counted on a block whose lower row lies in a short last row of
+odd index, which is the block of the view's last pixel when that pixel sits in an even column short of the
+row end, and every block flushed after it. A position past the row end is counted on the issue of the last block of a
+block row with odd ROW_PIXELS, and one below the last row on a flushed block that has an upper row,
+after a last row of even index. A view of odd height has three or more rows, so that a view of one
+row is a point of its own. A binning switch compares the BINNING bit of the epoch of a view's first
+pixel with that of the view before, and it counts as behind the view before when a beat of that
+view is still in the sum stage, the block register, the skid or the output register. A refused
+list is a MODE_TABLE error with the loader's binning fault set, split by the AIR and MAP tables
+that the list loaded. A bad block is a beat of a view with binning in effect that the block
+formation marked bad, as it leaves the replacer.
+
+Switching binning on behind beats of the view before is rare. In
+``binning.mode_toggle_backpressure`` the unit is empty when the binned view's first pixel arrives.
+We expect, from reading the test and without a trace, that the withheld tail of 16 unbinned pixels
+fits in the stages after the block formation while the output is stalled. A tail longer than that
+buffering should make the run hit the point, which only ``soak.binning.lanes16`` hits now.
+
+``soak.binning`` stopped on Verilator at ``views_tracked`` of the block formation (four binned
+views inside the unit) at 118,923 ns, after its configuration step, so its counts end there. The
+simulator run of ``soak.binning`` reports the same assertion at the same time.
+
 The rare points are hit by few runs:
 
 ================================== =============================================================
@@ -286,6 +320,14 @@ MODE_TABLE                         ``pileup.refused_list``, ``pileup.loaded_copi
 PILEUP loaded bit left clear       ``pileup.loaded_copies`` and ``pileup.reload_under_traffic``
 negative spill                     ``pileup.spill_clamps``, ``pileup.reload_under_traffic`` and
                                    ``soak.pileup``
+binning on behind the view before  ``soak.binning.lanes16``
+binning off behind the view before ``binning.mode_toggle_backpressure`` and ``soak.binning.bins2``
+refused list with AIR alone        ``binning.refused_list``
+bad block left UNREPLACEABLE       ``binning.bad_blocks``
+binned view of odd height          ``binning.view_4000``, ``binning.view_ends`` and
+                                   ``binning.view_shapes``
+member past the view               ``binning.view_shapes``, ``soak.binning`` and
+                                   ``soak.binning.bins2``
 ================================== =============================================================
 
 Exclusions

@@ -7,7 +7,9 @@ module pmd_cover
     parameter int unsigned REQUESTS_W   = CFG.LANES,
     parameter int unsigned LOAD_ERROR_W = 4,
     parameter int unsigned SPILL_W      = COUNT_W + 1,  // widths of the rate corrector
-    parameter int unsigned PILED_W      = COUNT_W + 3
+    parameter int unsigned PILED_W      = COUNT_W + 3,
+    parameter int unsigned ROW_PIXELS_W = column_width(CFG) + 1,
+    parameter int unsigned PAIR_W       = clog2_min1(CFG.ROW_MAX >> 1)  // column pairs of a row
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -95,7 +97,50 @@ module pmd_cover
     input logic [            2:0] table_write_id_i,
     input logic                   table_write_copy_i,
     input logic                   load_busy_i,
-    input pmd_select_t [1:0]      loaded_i
+    input pmd_select_t [1:0]      loaded_i,
+
+    // block formation input
+    input logic                    bin_handshake_i,
+    input logic                    bin_binned_i,
+    input logic                    bin_epoch_binning_i,
+    input logic                    bin_first_i,
+    input logic                    bin_last_i,
+    input logic                    bin_row_end_i,
+    input logic                    bin_bad_i,
+    input logic                    bin_padded_i,
+    input logic [ROW_PIXELS_W-1:0] bin_row_pixels_i,
+    input logic                    bin_column_odd_i,
+    input logic                    bin_row_odd_i,
+    input logic [      PAIR_W-1:0] bin_pair_i,
+    input logic                    bin_flush_i,
+    input logic                    bin_busy_i,
+
+    // block formation issue
+    input logic bin_issue_i,
+    input logic bin_issue_row_end_i,
+    input logic bin_input_issue_i,
+    input logic bin_flush_issue_i,
+    input logic bin_flush_upper_i,
+
+    // block formation output
+    input logic                             merge_valid_i,
+    input logic signed [FLIGHT_DELTA_W-1:0] merge_delta_i,
+    input logic        [      MEMBER_W-1:0] block_members_i,
+    input logic                             block_padded_i,
+
+    // bad-pixel replacement output
+    input logic clean_take_i,
+    input logic clean_bad_i,
+    input logic clean_binned_i,
+    input logic clean_replaced_i,
+    input logic clean_unreplaceable_i,
+
+    // binning enable at the header and in the loader
+    input logic header_wide_i,
+    input logic header_binning_i,
+    input logic binning_fault_i,
+    input logic load_air_i,  // tables of the list that ended
+    input logic load_map_i
 );
 
   localparam int unsigned LANES = CFG.LANES;
@@ -112,6 +157,7 @@ module pmd_cover
   localparam logic [2:0] RATE_OP_SPILL = 3'd4;
   localparam logic [2:0] RATE_OP_BIN = 3'd5;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned BLOCK_MEMBERS = 4;
 
   logic pixel_out;
   logic trailer_out;
@@ -333,6 +379,140 @@ module pmd_cover
       load_error_i && (loaded_before_q[0].pileup && !loaded_i[0].pileup ||
                        loaded_before_q[1].pileup && !loaded_i[1].pileup));
 
+  // 2X2 BINNING
+  logic bin_take;  // a pixel of a view with binning in effect
+  logic width_odd;
+  logic at_last_column;
+  logic beyond_first_row;
+  logic width_odd_q;
+  logic row_seen_q;
+  logic flush_after_odd_q;
+
+  assign bin_take = bin_handshake_i && bin_binned_i;
+  assign width_odd = bin_first_i ? bin_row_pixels_i[0] : width_odd_q;
+  assign at_last_column = 2 * int'(bin_pair_i) + int'(bin_column_odd_i) ==
+      int'(bin_row_pixels_i) - 1;
+  assign beyond_first_row = !bin_first_i && row_seen_q;
+
+  // The block formation never takes a pixel of the next view during a flush, so these hold for
+  // the flush of the view that set them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_odd_q       <= 1'b0;
+      row_seen_q        <= 1'b0;
+      flush_after_odd_q <= 1'b0;
+    end else if (bin_take) begin
+      width_odd_q <= width_odd;
+      row_seen_q  <= beyond_first_row || bin_row_end_i;
+      if (bin_flush_i) begin
+        flush_after_odd_q <= bin_row_odd_i;
+      end
+    end
+  end
+
+  // good members of the blocks that leave the block formation
+  for (genvar members = 0; members <= BLOCK_MEMBERS; members++) begin : g_block_members
+    block_members :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        merge_valid_i && block_members_i == MEMBER_W'(members));
+  end
+
+  block_past_view_only :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_i && merge_delta_i == FLIGHT_DELTA_W'(1) && block_padded_i);
+
+  // causes of a missing member
+  binning_bad_member :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_take && bin_bad_i && !bin_padded_i);
+
+  binning_pad_member :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_take && bin_padded_i);
+
+  // A view that ends short of its row end leaves the rest of that row past the view. When the
+  // short row is odd, the block of its last pixel and every flushed block after it take a
+  // lower member past the view.
+  binning_past_view_member :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_input_issue_i && bin_last_i && !bin_column_odd_i && !at_last_column ||
+      bin_flush_issue_i && flush_after_odd_q);
+
+  binning_past_row_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_issue_i && bin_issue_row_end_i && width_odd_q);
+
+  binning_below_last_row :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_flush_issue_i && !flush_after_odd_q && bin_flush_upper_i);
+
+  // view shapes
+  binned_view_one_row :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_take && bin_last_i && !beyond_first_row);
+
+  binned_view_odd_width :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bin_take && bin_first_i && width_odd);
+
+  binned_view_odd_height :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      bin_take && bin_last_i && !bin_row_odd_i && beyond_first_row);
+
+  // binning enable between back-to-back views
+  logic view_seen_q;
+  logic last_binning_q;  // BINNING of the epoch of the view before
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_seen_q    <= 1'b0;
+      last_binning_q <= 1'b0;
+    end else if (bin_handshake_i && bin_last_i) begin
+      view_seen_q    <= 1'b1;
+      last_binning_q <= bin_epoch_binning_i;
+    end
+  end
+
+  // Index 1 is a view with binning on behind one with it off, index 0 the reverse.
+  for (genvar mode = 0; mode < 2; mode++) begin : g_binning_switch
+    view_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bin_handshake_i && bin_first_i && view_seen_q && bin_epoch_binning_i == 1'(mode) &&
+        last_binning_q != 1'(mode));
+
+    view_switch_behind :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bin_handshake_i && bin_first_i && view_seen_q && bin_epoch_binning_i == 1'(mode) &&
+        last_binning_q != 1'(mode) && bin_busy_i);
+  end
+
+  // refused lists and ROW_WIDE
+  logic binning_refused;
+
+  assign binning_refused = load_error_i && load_error_code_i == LOAD_ERROR_W'(LOAD_ERR_MODE_TABLE) &&
+      binning_fault_i;
+
+  binning_refused_air_only :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      binning_refused && load_air_i && !load_map_i);
+
+  binning_refused_map_only :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      binning_refused && !load_air_i && load_map_i);
+
+  binning_refused_neither :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      binning_refused && !load_air_i && !load_map_i);
+
+  row_wide_binning :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      header_accept_i && header_wide_i && header_binning_i);
+
+  // bad blocks in the replacer
+  bad_block_replaced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      clean_take_i && clean_binned_i && clean_bad_i && clean_replaced_i);
+
+  bad_block_unreplaceable :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      clean_take_i && clean_binned_i && clean_bad_i && clean_unreplaceable_i);
+
 endmodule
 
 bind pmd_top pmd_cover #(
@@ -408,5 +588,40 @@ bind pmd_top pmd_cover #(
     .table_write_id_i            (table_write.table_id),
     .table_write_copy_i          (table_write.copy),
     .load_busy_i                 (load_busy),
-    .loaded_i                    (loaded)
+    .loaded_i                    (loaded),
+    .bin_handshake_i             (u_binning.handshake),
+    .bin_binned_i                (u_binning.in_binned),
+    .bin_epoch_binning_i         (params[window_pixel.tag.epoch].modes[MODE_BINNING]),
+    .bin_first_i                 (window_pixel.tag.view_first),
+    .bin_last_i                  (window_pixel.tag.view_last),
+    .bin_row_end_i               (window_pixel.tag.row_end),
+    .bin_bad_i                   (window_pixel.tag.bad),
+    .bin_padded_i                (window_pixel.tag.flags[FLAG_PADDED]),
+    .bin_row_pixels_i            (window_pixel.row_pixels),
+    .bin_column_odd_i            (u_binning.in_column_odd),
+    .bin_row_odd_i               (u_binning.in_row_odd),
+    .bin_pair_i                  (u_binning.in_pair),
+    .bin_flush_i                 (u_binning.in_flush),
+    .bin_busy_i                  (u_binning.issue_valid_q || u_binning.block_valid_q ||
+                                  u_binning.stored_q != '0),
+    .bin_issue_i                 (u_binning.issue),
+    .bin_issue_row_end_i         (u_binning.issue_d.row_end),
+    .bin_input_issue_i           (u_binning.input_issue),
+    .bin_flush_issue_i           (u_binning.flush_issue),
+    .bin_flush_upper_i           (u_binning.flush_upper),
+    .merge_valid_i               (merge_valid),
+    .merge_delta_i               (merge_delta),
+    .block_members_i             (block_pixel.members),
+    .block_padded_i              (block_pixel.tag.flags[FLAG_PADDED]),
+    .clean_take_i                (clean_valid && clean_ready),
+    .clean_bad_i                 (clean_pixel.tag.bad),
+    .clean_binned_i              (params[clean_pixel.tag.epoch].modes[MODE_BINNING] &&
+                                  !clean_pixel.tag.wide),
+    .clean_replaced_i            (clean_pixel.tag.flags[FLAG_REPLACED]),
+    .clean_unreplaceable_i       (clean_pixel.tag.flags[FLAG_UNREPLACEABLE]),
+    .header_wide_i               (u_ingress.wide),
+    .header_binning_i            (params[header_epoch].modes[MODE_BINNING]),
+    .binning_fault_i             (u_cal_loader.binning_fault),
+    .load_air_i                  (load_tables.air),
+    .load_map_i                  (load_tables.map)
 );
