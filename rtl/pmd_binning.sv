@@ -579,8 +579,9 @@ module pmd_binning
   // The input side counts BW blocks for every block row that a binned view starts, and the
   // view's physical pixels, and keeps both until the view's last block leaves. The last block
   // must then have index BW * BH - 1 and the blocks' members that entered must add up to the
-  // pixels.
-  localparam int unsigned VIEW_RING = 4;
+  // pixels. Each of the PLACES places can hold the last block of a view of its own while one more
+  // view flushes, so the ring keeps eight views.
+  localparam int unsigned VIEW_RING = 8;
 
   int unsigned count_width_q;  // BW of the input view
   logic        count_row_odd_q;
