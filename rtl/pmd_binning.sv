@@ -759,6 +759,279 @@ module pmd_binning
       in_valid_i && !in_ready_o |-> wait_run_q < INPUT_WAIT_BASE + wait_allowance)
   else $error("input held for %0d cycles with output stalls of %0d", wait_run_q + 1, stall_seen);
 
+  // DUE BEATS
+  // Every beat is entered in the cycle in which it becomes due, from the input stream and the
+  // block geometry alone: an unbinned pixel at its handshake, a block at the handshake of the
+  // pixel in an odd row that closes its column pair, and every block still open at the handshake
+  // of the view's last pixel. Beats become due in output order, so the oldest entry is the next
+  // beat to leave.
+  localparam int unsigned DUE_RING = PAIRS + 2 * PLACES;
+  localparam int unsigned LATENCY_BASE = PAIRS + 6;
+  localparam int unsigned LATENCY_STALLS = PAIRS + 3;
+
+  typedef struct packed {
+    window_pixel_t pixel;      // as it entered, for an unbinned pixel
+    int unsigned   index;
+    int unsigned   members;    // block members that are pixels of the view
+    int unsigned   taken;      // pixels of the epoch taken up to the view's last pixel
+    int unsigned   cycle;      // cycle in which the beat became due
+    logic          epoch;
+    logic          binned;
+    logic          row_end;
+    logic          view_last;
+  } due_beat_t;
+
+  // frame positions of block (R, C) inside the row width and before the given pixel count
+  function automatic int unsigned block_members(int unsigned width, int unsigned block_row,
+                                                int unsigned block_column, int unsigned pixels);
+    int unsigned result;
+    result = 0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (2 * block_column + j < width &&
+            (2 * block_row + i) * width + 2 * block_column + j < pixels) begin
+          result++;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  logic        due_open_q;  // a view has entered and its last pixel has not
+  logic        due_epoch_q;
+  logic        due_binned_q;
+  int unsigned due_width_q;
+  int unsigned due_column_q;
+  int unsigned due_row_q;
+  int unsigned due_pixel_q;  // position of the next pixel in the frame
+  logic        due_epoch;
+  logic        due_binned;
+  int unsigned due_width;
+  int unsigned due_pairs;  // BW
+  int unsigned due_column;
+  int unsigned due_row;
+  int unsigned due_pixel;
+  logic        due_row_end;
+  int unsigned due_block_first;  // block columns that the pixel makes due
+  int unsigned due_block_end;
+  int unsigned cycle_q;
+  int unsigned due_count_q;  // beats due since reset
+  int unsigned left_count_q;  // beats left since reset
+  due_beat_t   due_ring_q                                                   [DUE_RING];
+  due_beat_t   due_head;
+  logic        due_waiting;
+
+  assign due_epoch = due_open_q ? due_epoch_q : in_data_i.tag.epoch;
+  assign due_binned  = due_open_q ? due_binned_q :
+      params_i[in_data_i.tag.epoch].modes[MODE_BINNING] && !in_data_i.tag.wide;
+  assign due_width = due_open_q ? due_width_q : int'(in_data_i.row_pixels);
+  assign due_pairs = (due_width + 1) / 2;
+  assign due_column = due_open_q ? due_column_q : 0;
+  assign due_row = due_open_q ? due_row_q : 0;
+  assign due_pixel = due_open_q ? due_pixel_q : 0;
+  assign due_row_end = in_data_i.tag.view_last || due_column + 1 == due_width;
+  assign due_head = due_ring_q[left_count_q%DUE_RING];
+  assign due_waiting = due_count_q != left_count_q;
+
+  always_comb begin
+    due_block_first = 0;
+    due_block_end   = 0;
+    if (in_data_i.tag.view_last) begin
+      due_block_first = (due_row % 2 == 1) ? due_column / 2 : 0;
+      due_block_end   = due_pairs;
+    end else if (due_row % 2 == 1 && (due_column % 2 == 1 || due_row_end)) begin
+      due_block_first = due_column / 2;
+      due_block_end   = due_column / 2 + 1;
+    end
+  end
+
+  // IN-FLIGHT COUNT
+  // Per epoch, +1 for every pixel taken, the merge delta of every block and -1 for every beat out.
+  int unsigned taken_q[2];  // pixels of each epoch taken since reset
+  int flight_q[2];
+  int unsigned taken[2];
+  int flight[2];
+  int flight_low;
+  int flight_end;  // count of the head beat's epoch after this cycle
+  int flight_later;  // pixels of that epoch taken after its view's last pixel
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      taken[e]  = taken_q[e] + ((handshake && due_epoch == 1'(e)) ? 1 : 0);
+      flight[e] = flight_q[e] + ((handshake && due_epoch == 1'(e)) ? 1 : 0);
+      if (merge_valid_o && merge_epoch_o == 1'(e)) begin
+        flight[e] = flight[e] + int'(merge_delta_o);
+      end
+      if (out_take && out_data_o.tag.epoch == 1'(e)) begin
+        flight[e] = flight[e] - 1;
+      end
+    end
+    flight_low   = (flight_q[0] < flight_q[1]) ? flight_q[0] : flight_q[1];
+    flight_end   = flight[due_head.epoch];
+    flight_later = int'(taken[due_head.epoch] - due_head.taken);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_open_q   <= 1'b0;
+      cycle_q      <= 0;
+      due_count_q  <= 0;
+      left_count_q <= 0;
+      for (int unsigned e = 0; e < 2; e++) begin
+        taken_q[e]  <= 0;
+        flight_q[e] <= 0;
+      end
+    end else begin
+      if (handshake) begin
+        due_open_q   <= !in_data_i.tag.view_last;
+        due_epoch_q  <= due_epoch;
+        due_binned_q <= due_binned;
+        due_width_q  <= due_width;
+        due_column_q <= due_row_end ? 0 : due_column + 1;
+        due_row_q    <= due_row_end ? due_row + 1 : due_row;
+        due_pixel_q  <= due_pixel + 1;
+        if (!due_binned) begin
+          due_ring_q[due_count_q%DUE_RING] <= '{
+              pixel: in_data_i,
+              index: due_pixel,
+              members: 0,
+              taken: taken[due_epoch],
+              cycle: cycle_q,
+              epoch: due_epoch,
+              binned: 1'b0,
+              row_end: in_data_i.tag.row_end,
+              view_last: in_data_i.tag.view_last
+          };
+          due_count_q <= due_count_q + 1;
+        end else begin
+          for (int unsigned c = due_block_first; c < due_block_end; c++) begin
+            due_ring_q[(due_count_q+c-due_block_first)%DUE_RING] <= '{
+                pixel: '0,
+                index: due_row / 2 * due_pairs + c,
+                members: block_members(due_width, due_row / 2, c, due_pixel + 1),
+                taken: taken[due_epoch],
+                cycle: cycle_q,
+                epoch: due_epoch,
+                binned: 1'b1,
+                row_end: c + 1 == due_pairs,
+                view_last: in_data_i.tag.view_last && c + 1 == due_pairs
+            };
+          end
+          due_count_q <= due_count_q + due_block_end - due_block_first;
+        end
+      end
+      cycle_q <= cycle_q + 1;
+      if (out_take) begin
+        left_count_q <= left_count_q + 1;
+      end
+      taken_q  <= taken;
+      flight_q <= flight;
+    end
+  end
+
+  due_beats_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_count_q - left_count_q <= DUE_RING)
+  else $error("%0d beats due and not yet left", due_count_q - left_count_q);
+
+  beat_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_take |-> due_waiting)
+  else $error("beat %0d left before it was due", out_data_o.tag.index);
+
+  beat_epoch_of_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting |-> out_data_o.tag.epoch == due_head.epoch)
+  else
+    $error(
+        "beat %0d left with epoch %0d of a view of epoch %0d",
+        out_data_o.tag.index,
+        out_data_o.tag.epoch,
+        due_head.epoch
+    );
+
+  beat_binned_of_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting |-> out_data_o.binned == due_head.binned)
+  else
+    $error(
+        "beat %0d left with binned %0d in a view with binned %0d",
+        out_data_o.tag.index,
+        out_data_o.binned,
+        due_head.binned
+    );
+
+  beat_index_of_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting |-> int'(out_data_o.tag.index) == due_head.index &&
+      out_data_o.tag.view_first == (due_head.index == 0) &&
+      out_data_o.tag.view_last == due_head.view_last)
+  else
+    $error(
+        "beat %0d (first %0d, last %0d) left in place of beat %0d (last %0d)",
+        out_data_o.tag.index,
+        out_data_o.tag.view_first,
+        out_data_o.tag.view_last,
+        due_head.index,
+        due_head.view_last
+    );
+
+  unbinned_tag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting && !due_head.binned |->
+      {out_data_o.tag.index, out_data_o.tag.row_end, out_data_o.tag.view_first,
+       out_data_o.tag.view_last, out_data_o.tag.epoch, out_data_o.tag.wide, out_data_o.tag.bad,
+       out_data_o.tag.flags} ==
+      {due_head.pixel.tag.index, due_head.pixel.tag.row_end, due_head.pixel.tag.view_first,
+       due_head.pixel.tag.view_last, due_head.pixel.tag.epoch, due_head.pixel.tag.wide,
+       due_head.pixel.tag.bad, due_head.pixel.tag.flags})
+  else $error("pixel %0d left with a tag other than its own", due_head.index);
+
+  block_row_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting && due_head.binned |-> out_data_o.tag.row_end == due_head.row_end)
+  else $error("block %0d left with row end %0d", due_head.index, out_data_o.tag.row_end);
+
+  block_members_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting && due_head.binned |->
+      1 - int'(merge_delta_o) == int'(due_head.members))
+  else
+    $error(
+        "block %0d took %0d members of %0d",
+        due_head.index,
+        1 - int'(merge_delta_o),
+        due_head.members
+    );
+
+  flight_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_low >= 0)
+  else $error("in-flight counts %0d and %0d", flight_q[0], flight_q[1]);
+
+  // When a view's last beat leaves, only the pixels of its epoch taken after its last pixel are
+  // still counted.
+  flight_at_view_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting && due_head.view_last |-> flight_end == flight_later)
+  else
+    $error(
+        "in-flight count %0d of epoch %0d at the end of a view, %0d pixels taken since",
+        flight_end,
+        due_head.epoch,
+        flight_later
+    );
+
+  // With R the longest output stall so far, a beat leaves at most PAIRS + 6 + (PAIRS + 3) x R
+  // cycles after it is due.
+  latency_after_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      due_waiting |-> cycle_q - due_head.cycle <= LATENCY_BASE + LATENCY_STALLS * stall_seen)
+  else
+    $error(
+        "beat %0d not left %0d cycles after due with output stalls of %0d",
+        due_head.index,
+        cycle_q - due_head.cycle,
+        stall_seen
+    );
+
 `endif
 
 endmodule
