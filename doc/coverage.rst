@@ -222,8 +222,7 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
 their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 359 over the 154 runs of the
 CI list, counting each lane and phase of every build. Only the 22 binning runs of
-``dv/top/tests_binning.mk`` hit the 24 binning points, and ``soak.binning`` is counted up to its
-stop (see below).
+``dv/top/tests_binning.mk`` hit the 24 binning points.
 
 .. list-table::
    :header-rows: 1
@@ -311,11 +310,6 @@ Switching binning on behind beats of the view before is rare. In
 We expect, from reading the test and without a trace, that the withheld tail of 16 unbinned pixels
 fits in the stages after the block formation while the output is stalled. A tail longer than that
 buffering should make the run hit the point, which only ``soak.binning.lanes16`` hits now.
-
-``soak.binning`` stopped on Verilator at ``views_tracked`` of the block formation (four binned
-views inside the unit) at 118,923 ns, after its configuration step, so its counts end there and
-``make coverage`` fails on the run. The simulator run of ``soak.binning`` reports the same
-assertion at the same time and fails as well.
 
 The rare points are hit by few runs:
 
