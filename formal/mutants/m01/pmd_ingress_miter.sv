@@ -69,6 +69,7 @@ module pmd_ingress_miter
     `PMD_CORRESPOND(gold.flux_wait_q || gold.flux_fault_q == mutant.flux_fault_q)
     `PMD_CORRESPOND(gold.new_calibration_q == mutant.new_calibration_q)
     `PMD_CORRESPOND(gold.wide_q == mutant.wide_q)
+    `PMD_CORRESPOND(gold.row_pixels_q == mutant.row_pixels_q)
     `PMD_CORRESPOND(gold.row_wide_q == mutant.row_wide_q)
     `PMD_CORRESPOND(gold.idle_count_q == mutant.idle_count_q)
     `PMD_CORRESPOND(gold.pix_valid_q == mutant.pix_valid_q)
