@@ -223,13 +223,6 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``if (!(cost < best_cost)) begin``
      - mutants.ram_tiling
      - killed (new test)
-   * - M16
-     - view_seq
-     - 161
-     - ``in_flight_q[e] <= in_flight_q[e] - 1'b1;``
-     - ``in_flight_q[e] <= in_flight_q[e];``
-     - mutants.third_load
-     - killed (new test)
    * - M17
      - regs
      - 197
@@ -327,6 +320,13 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``admit_i && s_axis_tvalid_i``
      - ``admit_i || s_axis_tvalid_i``
      - unit.ingress
+     - killed
+   * - M66
+     - cal_loader
+     - 108
+     - ``TABLE_AIR:    result.air = 1'b1;``
+     - ``TABLE_AIR:    result.air = 1'b0;``
+     - unit.cal_loader
      - killed
    * - M34
      - ingress
@@ -570,7 +570,7 @@ in-flight assertion of ``pmd_top``. M57 was killed by ``test_charge_sharing`` of
 blocks or not, and the first checks to fail were those of a charge-sharing pixel. M59 lies on the
 mode-fault line that binning extended, but its fault falls on the pile-up term, and
 ``test_pileup_image`` of ``unit.cal_loader`` caught it. The table holds 60 rows, 55 killed, 4
-proved equivalent and 1 waived. Five rows left the table:
+proved equivalent and 1 waived. Six rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -589,6 +589,11 @@ proved equivalent and 1 waived. Five rows left the table:
   miter left the tree with its row. M54 and M55 were drawn in their place with the seed
   ``pmd_mutants_4``, which the first draw's count of rows outside the feature draws made
   possible.
+* M16 (view_seq, line 161, ``in_flight_q[e] <= in_flight_q[e] - 1'b1;`` to
+  ``in_flight_q[e] <= in_flight_q[e];``). Its line is gone since the in-flight count of an epoch
+  takes the change of each binned block in the same sum. It had been killed by the new test
+  mutants.third_load. M66 (cal_loader, line 108, the loaded bit of an AIR descriptor) was drawn
+  in its place with the seed ``pmd_mutants_5`` and is killed by unit.cal_loader.
 
 Survivors
 ---------
@@ -600,14 +605,16 @@ Survivors
   stores data correctly. They change only the area. The new test mutants.ram_tiling
   (``dv/unit/ram_tiling/tb_ram_tiling.sv``) checks, with macros mapped, that each memory uses
   the macro kind of least footprint, computed in the testbench from the macro sizes.
-* M16 survived top.malformed_views and also loader.second_full_load_under_traffic. An epoch
-  whose in-flight count never falls only blocks the load after next, so the new test
-  mutants.third_load (``dv/top/test_mutants_extra.py``) runs two reloads under traffic.
+* M16, until its line was gone, survived top.malformed_views and also
+  loader.second_full_load_under_traffic. An epoch whose in-flight count never falls only blocks
+  the load after next, so the new test mutants.third_load (``dv/top/test_mutants_extra.py``) runs
+  two reloads under traffic, and it stays in the CI list.
 * M01 survived unit.ingress. At BINS 4 and up the line is not built, and at BINS 2 and 3 the
   value is dead. A two-beat header is always followed by a flux take or a flux abort, both of
   which rewrite ``flux_fault_q``, and the view record cannot be pushed before that. The miter of
   ``formal/mutants/m01/`` proves the mutated ``pmd_ingress`` equal to the original at BINS 2, 3
-  and 4. Its correspondence leaves ``flux_fault_q`` free only while ``flux_wait_q`` is set.
+  and 4. Its correspondence leaves ``flux_fault_q`` free only while ``flux_wait_q`` is set, and
+  pairs every other register, the ROW_PIXELS register that binning added included.
 * M30 is waived. ``degree_q`` is captured from the DEGREE register, which resets to 1 and
   refuses 0 and values above MAX_DEGREE, so the default length is never read. We did not
   attempt a proof. At the level of ``pmd_cal_loader`` the mutant is not equivalent, because
