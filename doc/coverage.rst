@@ -49,6 +49,11 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
+The figures below are older than binning. On the text with binning, the coverage run of the
+whole CI list named above gave 2,765 of 2,773 lines (99.7 %) and 1,282 of 1,289 branches
+(99.5 %) over ``rtl/``, and 232 of 232 lines and 109 of 109 branches of ``rtl/pmd_binning.sv``.
+The figure of the short list that CI measures is in the README.
+
 Measured by ``make coverage`` over the 131 top-level test runs of the CI list, at the default build
 and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction, with the
 loader assertion of Differences from the simulator still in its old form. 17 runs stopped early
@@ -220,9 +225,13 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. ``make coverage`` hit all 359 over the 154 runs of the
-CI list, counting each lane and phase of every build. Only the 22 binning runs of
-``dv/top/tests_binning.mk`` hit the 24 binning points.
+their meaning in ``dv/cover_points.txt``. On the text with binning, a coverage run of the
+whole CI list (154 runs, before the short list was introduced) hit all 359, counting each lane
+and phase of every build. In that run ``soak.binning`` stopped early on a bound of the binning
+unit's own block-count check, which has been raised since (its ring now holds every view that
+the unit can hold), so that run was counted up to its stop. Only the 22 binning runs of
+``dv/top/tests_binning.mk`` hit the 24 binning points, and every one of them is in the short
+list.
 
 .. list-table::
    :header-rows: 1

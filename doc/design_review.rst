@@ -209,12 +209,17 @@ reports every named fault as caught.
    * - L5
      - Binning on, ROW_PIXELS 64 and 4,000 pixels a view. The last row holds
        32 pixels, so 16 blocks of the last block row have no member in the
-       view. If the in-flight count of the epoch falls by the members of each
-       block formed and such blocks are not counted, it does not return to
-       zero once the view has left. STATUS.IN_FLIGHT stays set, and the next
-       list is held for ever waiting for the old epoch to drain.
-     - hang
-     - A block formed changes its epoch's in-flight count by 1 minus the
-       number of its members that are pixels of the view, and the blocks with
-       no member left to arrive are formed after the view's last pixel.
-     - binning.view_4000
+       view. Taken as blocks without good members, they go to the replacer
+       and leave with copied values flagged REPLACED. If the in-flight count
+       of the epoch falls by the members of each block formed and such blocks
+       are not counted, it does not return to zero once the view has left.
+       STATUS.IN_FLIGHT stays set, and the next list is held for ever waiting
+       for the old epoch to drain.
+     - data corruption, hang
+     - Positions past the view count as padded members, so a block with no
+       member in the view is PADDED and a beat of zeros. A block formed
+       changes its epoch's in-flight count by 1 minus the number of its
+       members that are pixels of the view, and the blocks with no member
+       left to arrive are formed after the view's last pixel.
+     - binning.view_4000, binning.view_ends, unit.neighbour
+       (binning_shapes)

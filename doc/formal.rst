@@ -452,17 +452,21 @@ Limits
   bad bit), the good-member count and the sums are not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
   fails and one of 11 cycles passes, and 7 to 10 were not tried.
-* Several ``binning`` properties have no concurrent twin in pmd_binning yet: the tag of an
-  unbinned pixel, the last index PPV - 1 of an unbinned view, the row end of a block, the epoch
-  of every beat, no beat before it is due, the members of each block (only their sum is
-  checked), the in-flight count at the unit's boundary and the latency after due (the unit's
-  own check measures from the issue of a beat). The input wait has its twin,
-  ``input_wait_bounded``.
+* Every ``binning`` property has its concurrent twin at the end of pmd_binning, so every
+  simulation checks it: ``unbinned_tag_kept``, ``beat_index_of_view``, ``block_row_end``,
+  ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``, ``block_members_exact``,
+  ``flight_not_negative``, ``flight_at_view_end``, ``latency_after_due`` and
+  ``input_wait_bounded``. The members twin compares the count of each block's members, as the
+  harness does, not which positions the unit summed. The latency twin takes R as the longest
+  output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with R = 3.
 * The harness's in-flight count of a binned view's epoch can reach zero while a block of the
   view formed only from positions past the view is still to leave the binning unit (reached by
   the cover task: W = 3 and a view of one pixel, whose block 1 leaves after block 0 has taken
   the count to zero). The block adds one only when it is formed, so at that cycle the count of
-  the whole block rests on the beats downstream of the unit.
+  the whole view rests on the beats downstream of the unit, which take far longer than one
+  cycle to reach the output. The top level's assertion ``owed_blocks_in_flight`` checks in
+  every simulation that the count stays above zero while a view still owes blocks, and this is
+  not proved.
 * The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
   rename stops them at elaboration.
 * The refused list is proved for every error code. With the sequencer in the loop, the first
