@@ -289,6 +289,17 @@ All ports are synchronous to ``clk_i``. Inputs are sampled on its rising edge.
 The AXI read master keeps RREADY high because every table sink takes one beat
 a cycle.
 
+Every output is driven from a register except ``s_axis_tready``, which also
+depends on ``s_axis_tvalid`` and ``s_axis_tuser`` in the same cycle (a header
+beat is held while the view before it is padded or waits for room, as Views
+states). AXI4-Stream allows a receiver's ready to wait for valid. These are the
+only paths from an input port to an output port, and every other input,
+``m_axis_tready`` included, ends at registers. The constraints give every
+port a maximum input and output delay of 30 % of the period (705 ps at
+425 MHz), a minimum input delay of 5 % and a minimum output delay of 0, so
+each of the two paths has 940 ps of the period inside the block. The logic
+around the block must fit the rest of the period on these two paths.
+
 Reset
 -----
 
