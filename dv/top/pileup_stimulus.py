@@ -165,6 +165,20 @@ def check_loaded(value, expected):
 
 
 # LISTS
+async def start_pending_list(tb, descriptors, params):
+    """A list that ends while a view is active, so its commit waits."""
+    commits = tb.commits_seen
+    await tb.start_list(descriptors, params)
+    status = await tb.wait_list_end()
+    if error_fields(status) != (0, 0):
+        raise TestbenchError(f"LOAD_STATUS 0x{status:08x}")
+    if tb.commits_seen != commits:
+        raise TestbenchError("the commit took effect while the view was still active")
+    status = await tb.read(LOAD_STATUS, check=False)
+    if not status & LOAD_PENDING:
+        raise TestbenchError(f"LOAD_STATUS 0x{status:08x} without PENDING while the view is active")
+
+
 def error_fields(status):
     return (status >> 8) & 0xF, (status >> 16) & 0xFF
 

@@ -13,7 +13,7 @@ from calibration import AIR, BAD, MAP, RATE, Descriptor
 from neighbour_stimulus import (BUILD2, MODES, ModesMixin, build_config, view_by_number,
                                 views_out)
 from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, refused,
-                             spread_counts)
+                             spread_counts, start_pending_list)
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS,
                     LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
@@ -304,16 +304,7 @@ async def test_bad_blocks(dut):
 # MODE CHANGES UNDER BACKPRESSURE
 async def layout_pending(tb, tables, modes):
     """A list of AIR and MAP that ends while a view is active, so its commit waits."""
-    commits = tb.commits_seen
-    await tb.start_list(layout_list(tables), mode_params(tables, modes))
-    status = await tb.wait_list_end()
-    if error_fields(status) != (0, 0):
-        raise TestbenchError(f"LOAD_STATUS 0x{status:08x}")
-    if tb.commits_seen != commits:
-        raise TestbenchError("the commit took effect while the view was still active")
-    status = await tb.read(LOAD_STATUS, check=False)
-    if not status & LOAD_PENDING:
-        raise TestbenchError(f"LOAD_STATUS 0x{status:08x} without PENDING while the view is active")
+    await start_pending_list(tb, layout_list(tables), mode_params(tables, modes))
 
 
 async def hand_over(tb, views, tail, pixels, stall, ppv, row, binned):

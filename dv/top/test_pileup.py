@@ -13,8 +13,8 @@ from pileup_stimulus import (ERR_CRC, ERR_INCOMPLETE, ERR_INVALID, ERR_LENGTH, E
                              SUMMARY_NEW_CALIBRATION, PileupTestbench, accepted, check_loaded,
                              constant_table, error_fields, expected_flags, fraction, full_list,
                              loaded_copies, params_with_modes, pileup_descriptor, plausible_table,
-                             refused, shifted_air, spill, spread_counts, strong_table,
-                             uniform_counts)
+                             refused, shifted_air, spill, spread_counts, start_pending_list,
+                             strong_table, uniform_counts)
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, LOAD_PENDING, LOAD_STATUS, LOADED,
                     MODE_CHARGE_SHARING, MODE_PILEUP, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT,
@@ -354,16 +354,7 @@ async def set_timeout(tb, cycles):
 
 async def list_pending(tb, calibration, pileup):
     """A parameter-only list that ends while a view is active, so its commit waits."""
-    commits = tb.commits_seen
-    await tb.start_list([], params_with_modes(calibration, pileup))
-    status = await tb.wait_list_end()
-    if error_fields(status) != (0, 0):
-        raise TestbenchError(f"LOAD_STATUS 0x{status:08x}")
-    if tb.commits_seen != commits:
-        raise TestbenchError("the commit took effect while the view was still active")
-    status = await tb.read(LOAD_STATUS, check=False)
-    if not status & LOAD_PENDING:
-        raise TestbenchError(f"LOAD_STATUS 0x{status:08x} without PENDING while the view is active")
+    await start_pending_list(tb, [], params_with_modes(calibration, pileup))
 
 
 async def hand_over(tb, stream, tail, pixels, stall):
