@@ -127,6 +127,14 @@ the 14 cycles an input pixel of a view without binning. The
 bound and the 14 cycles an input pixel at the default build, and
 ``throughput.binning.bins2`` and ``.bins6`` the bound on those builds.
 
+Air-drift tracking adds no cycle a pixel. The first pixel of a view that
+clears or copies waits until the updates of the pixels before it have been
+applied (see Air-drift tracking). The wait falls in the two flux-norm cycles
+of that pixel, so the bounds above hold unchanged with drift tracking in any
+combination of modes. The ``throughput.drift`` and
+``throughput.drift.all_modes`` runs check them at the default build, and
+``throughput.drift.bins2`` and ``.bins6`` on those builds.
+
 The count-rate corrector runs one schedule a mode. When a pixel's pile-up
 mode differs from that of the pixel before it, which happens only at the
 first pixel of a view after a commit that changed MODES.PILEUP, the pixel
@@ -500,12 +508,13 @@ Run-time modes
 The modes of the later work are enabled by the MODES staging parameter, so a
 mode changes only at a commit, between views. Every mode is off after reset,
 and with every mode off the block computes and emits exactly what it does
-without them. Three modes are built: charge-sharing compensation
+without them. Four modes are built: charge-sharing compensation
 (MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit,
 spectral pile-up correction (MODES.PILEUP), which runs in the count-rate
-corrector and reads the PILEUP table, and 2x2 binning (MODES.BINNING), which
-runs in the neighbour unit and the log unit and changes the output geometry.
-Any combination of them may be on. Pile-up correction is in effect for
+corrector and reads the PILEUP table, 2x2 binning (MODES.BINNING), which
+runs in the neighbour unit and the log unit and changes the output geometry,
+and air-drift tracking (MODES.DRIFT), which runs in the log unit (see
+Air-drift tracking). Any combination of them may be on. Pile-up correction is in effect for
 every view whose epoch has PILEUP set. A commit that would enable a mode
 whose table copy in the new epoch is not loaded, or that changes the binning
 enable without loading AIR and MAP, is refused (see Tables that a mode
@@ -517,7 +526,7 @@ ROW_MAX, and binning likewise when BINNING is set. When CHARGE_SHARING or
 BINNING is set and ROW_PIXELS is above ROW_MAX, the view runs with charge
 sharing and binning off, its trailer carries ROW_WIDE, and
 IRQ_STATUS.ROW_WIDE is set at the edge at which a view-number gap of the
-same header would set SEQ_GAP. A view whose epoch has only PILEUP set never
+same header would set SEQ_GAP. A view whose epoch has neither CHARGE_SHARING nor BINNING set never
 reports ROW_WIDE.
 
 The neighbour unit sits between the count-rate correction and the log unit.
@@ -798,7 +807,122 @@ cycles. For each bin b:
 
 The flux norm is added. The measured count scales with the tube flux
 (I = I0 * (flux / FLUX_REF) * exp(-x)), so adding ln(flux / FLUX_REF)
-removes the drift.
+removes the drift that the flux monitor sees. With drift tracking in effect
+the drift offset is subtracted from v before the rounding (see Air-drift
+tracking).
+
+Air-drift tracking
+~~~~~~~~~~~~~~~~~~
+
+The air level that a pixel sees drifts slowly during a scan, for instance as
+the tube and the detector warm, and the flux monitor does not see all of it.
+With drift tracking in effect, the first and last columns of every row are
+reference columns that see only air. Their line integrals should be 0, so the
+block keeps a running estimate per bin of the level they show and subtracts
+it from every pixel of the following views. Drift tracking is in effect for
+every view whose epoch has MODES.DRIFT set, whatever its ROW_PIXELS. A view
+with ROW_WIDE runs without binning, and drift tracking then uses its pixel
+geometry.
+
+Reference pixels are counted in the output geometry. Without binning a pixel
+p sits at column c = p mod W of a row of W = ROW_PIXELS pixels. With binning
+block k sits at column C of a block row of BW blocks (see 2x2 binning), and
+c and W stand for C and BW below. With DL = DRIFT.LEFT and DR = DRIFT.RIGHT
+of the view's epoch, a pixel is a reference pixel when c < DL or
+c >= W - DR. A column that both rules name is counted once. When W <= DL + DR
+every column is a reference column, and with DL = DR = 0 there is none. The
+last row of a view uses the same columns, so a short last row may end before
+its right reference columns.
+
+A reference pixel updates the estimates when it is none of the following:
+
+* bad (its BAD bit; with binning, a block without a good member),
+* PADDED (pads, and blocks whose members are all padded or past the view),
+* SATURATED,
+* a block with fewer than four good members (a block that binning flags
+  REPLACED, including the partial blocks of an odd W or H).
+
+The rule is per pixel for these, and per bin for starvation. Bin b of an
+updating pixel updates d_b only when the bin is not starved (its x_b is forced
+to 0xFFFF). The other bins of the same pixel still update. Cut and orphan
+beats never reach the unit.
+
+The value that bin b of a reference pixel hands over is v_b of Normalization
+and clamps, the signed level with 20 fraction bits before the drift offset,
+the rounding and the clamp. Every v lies in (-2^26, 2^26), because the air
+reference is below 2^24 after its shift, L and L' are below 2^25 and the flux
+norm lies in (-2^25, 2^25).
+
+Each bin has an estimate d_b, signed 43 bits with 36 fraction bits (v scaled
+by 2^16). An updating bin changes it to
+
+.. code-block:: text
+
+   d_b = d_b + (((v_b << 16) - d_b) >>> DRIFT.SHIFT)
+
+where >>> is an arithmetic shift right, that is, floor division by
+2^DRIFT.SHIFT. The difference is exact (44 bits) before the shift. Updates are
+applied in the order in which pixels leave the log unit, which is the output
+order, and the bins of a pixel in increasing order.
+
+The estimate cannot overflow. Let e = (v_b << 16) - d_b. For e >= 0,
+0 <= floor(e / 2^s) <= e, and for e < 0, e <= floor(e / 2^s) <= 0, so the new
+estimate lies between the old one and v_b << 16. Both lie in (-2^42, 2^42),
+because every v does and the estimate starts at 0, so the new one does too.
+With DRIFT.SHIFT = 0 the estimate becomes v_b << 16 exactly.
+
+Each bin also has an offset o_b. With drift tracking in effect for a view, the
+line integral of
+Normalization and clamps becomes
+
+.. code-block:: text
+
+   x_b = usat16(rnd(v_b - o_b, 8))
+
+and a starved bin is still forced to 0xFFFF. v_b - o_b lies in (-2^27, 2^27).
+A view without drift tracking computes x_b from v_b alone, exactly as before.
+
+The first pixel of every view performs two steps at the offset-subtract
+stage, before its own bins update anything:
+
+#. Clear. If the view clears, every d_b is set to 0.
+#. Copy. If drift tracking is in effect for the view, o_b = d_b >>> 16 for
+   every bin (signed 27 bits with 20 fraction bits, rounded down).
+
+A view clears when at least one commit whose list loaded an AIR table took
+effect after the header of the view before it was accepted, up to and
+including the edge at which its own header is accepted (a commit at that
+edge applies to the view). This holds whether or not drift tracking is in
+effect for the view, because the estimates describe the AIR table they were
+measured against. A quiesced list counts like any other list.
+
+The first pixel waits at that stage until every update of every pixel before
+it has been applied. A view therefore uses the estimates after every
+reference pixel of every view before it, since the last clear, whatever the
+timing, the queues and the edge at which a commit met the pipeline. Its
+offsets stay fixed for the whole view, including its own reference pixels.
+The other pixels of a view never wait.
+
+Reset clears every estimate and offset. A view without drift tracking
+neither updates nor copies, and leaves the estimates (unless it clears) and
+the offsets as they were. When drift tracking is turned on again, the first
+view with it in effect copies the estimates that were kept, or 0 after a
+clear.
+
+Truncated, overlong and idle-closed views follow the rules above: pads never
+update, and cut beats are not pixels. A view with FLUX_FAULT updates with the
+v_b computed from its flux norm of max(flux, 1).
+
+Worked example, bin 0, DRIFT.SHIFT = 2, estimate 0. A reference pixel with
+v_0 = 40,960 (160 LSB of Q4.12) sets d_0 = (40,960 << 16) >>> 2 =
+671,088,640. The next view copies o_0 = 671,088,640 >>> 16 = 10,240, and a
+pixel of it with v_0 = 1,000,000 gets x_0 = rnd(989,760, 8) = 3,866 in place
+of 3,906. A reference pixel with v_0 = -1 and the estimate at 0 gives
+d_0 = -65,536 >>> 2 = -16,384 and o_0 = -1.
+
+The offsets and estimates are read through DRIFT_OFFSET[b] and
+DRIFT_ESTIMATE[b] (see Drift status). Drift tracking needs no table, adds no
+multiplier and uses no line buffer.
 
 Bad-pixel replacement
 ~~~~~~~~~~~~~~~~~~~~~
@@ -943,7 +1067,7 @@ PSLVERR is returned in the completing cycle, and the access then has no
 effect, for an unmapped offset (read or write), for a write to a read-only
 register, and for a write whose merged field value is out of range. Offsets
 0x060 + 4m, 0x340 + 4m and 0x360 + 4m are unmapped for m >= MATERIALS, and
-offsets 0x0A0 + 4b and 0x0C0 + 4b for b >= BINS.
+offsets 0x0A0 + 4b, 0x0C0 + 4b, 0x380 + 4b and 0x3A0 + 4b for b >= BINS.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1065,7 +1189,13 @@ effect at its commit.
      - MODES
      - RW
      - 0
-     - CHARGE_SHARING [0], PILEUP [1], BINNING [2]
+     - CHARGE_SHARING [0], PILEUP [1], BINNING [2], DRIFT [3]
+   * - 0x05C
+     - DRIFT
+     - RW
+     - 0
+     - LEFT [3:0] and RIGHT [11:8], reference columns at the start and the
+       end of each row, SHIFT [19:16], the update shift (each 0 to 15)
    * - 0x060 + 4m
      - OUT_SHIFT[m]
      - RW
@@ -1218,6 +1348,37 @@ Counters wrap at 2^32.
 The per-view accumulators run over the pixel beats sent on ``m_axis``. On each
 trailer handshake they are copied to the STAT registers, together with the
 trailer's view number, summary and count, and restarted.
+
+Drift status
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x380 + 4b
+     - DRIFT_OFFSET[b]
+     - RO
+     - 0
+     - o_b of bin b, signed 27 bits with 20 fraction bits, sign-extended,
+       one word per bin b < BINS
+   * - 0x3A0 + 4b
+     - DRIFT_ESTIMATE[b]
+     - RO
+     - 0
+     - d_b >>> 11, the estimate of bin b with 25 fraction bits (its 11 low
+       bits are not shown), one word per bin b < BINS
+
+DRIFT_OFFSET holds the offsets copied by the last view that copied them
+(see Air-drift tracking), and DRIFT_ESTIMATE the estimates after the last
+update or clear. Each word changes at one edge, so every read returns one
+coherent value, the value held in the first cycle of its access phase. Reads
+of different bins may fall on either side of an update.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
@@ -1421,8 +1582,8 @@ set in use. For each of the two epochs the block keeps a record with:
 * the copy select of each of RATE, AIR, BAD, MAP and PILEUP,
 * the mask of groups that its map references,
 * the committed parameters (DEGREE, FLUX_REF, STARVE_MIN, SAT_LEVEL,
-  RATE_SHIFT, X_MAX, MODES, OUT_SHIFT of every material and EDGE_GAIN and
-  CORNER_GAIN of every bin).
+  RATE_SHIFT, X_MAX, MODES, DRIFT, OUT_SHIFT of every material and EDGE_GAIN
+  and CORNER_GAIN of every bin).
 
 A view samples the active epoch when its header is accepted, and every pixel
 of the view, pads included, carries that epoch and reads every table with its
@@ -1610,6 +1771,24 @@ Concurrent requests
        is accepted.
      - As for any view, the commit applies from the next view, and the held
        pixels of the view keep its epoch's tables, gains and mode.
+   * - A commit that loads AIR takes effect while the last row of the view
+       before it is still upstream of the log unit, with drift tracking on.
+     - The view before keeps its offsets and its reference pixels update the
+       estimates. The clear is applied by the first pixel of the first view
+       that samples a set with the new AIR table, after those updates, and
+       that view copies the cleared estimates.
+   * - Back-to-back views with drift tracking on, with or without an idle
+       gap, with the queues full under output backpressure.
+     - Every view copies the estimates after the last reference pixel of the
+       view before it. The outputs do not depend on the gap or the stall.
+   * - A commit that turns MODES.DRIFT on or off between back-to-back views.
+     - Each view runs in the mode of its own epoch. A view with the mode off
+       neither updates nor subtracts, and the next view with it on copies
+       the estimates kept since.
+   * - An APB read of DRIFT_ESTIMATE or DRIFT_OFFSET while pixels update or
+       copy them.
+     - The read returns the value held in the first cycle of the access
+       phase. An update or copy at the edge that ends that cycle is not seen.
    * - Output backpressure during a commit.
      - The commit is unaffected. Backpressure only delays the drain of the
        old epoch, and so the capture of the next list.

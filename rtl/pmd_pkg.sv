@@ -75,8 +75,13 @@ package pmd_pkg;
   localparam int unsigned FLIGHT_DELTA_W = 3;  // in-flight change of a block, +1 to -3
   localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
   localparam int unsigned GAIN_FRACTION_W = 15;
-  localparam int unsigned MODE_W = 3;
+  localparam int unsigned MODE_W = 4;
   localparam int unsigned PILEUP_FRACTION_W = 23;  // spill fraction k, signed Q1.23
+  localparam int unsigned DRIFT_COLUMNS_W = 4;  // DRIFT.LEFT and DRIFT.RIGHT, 0 to 15
+  localparam int unsigned DRIFT_SHIFT_W = 4;  // DRIFT.SHIFT, 0 to 15
+  localparam int unsigned DRIFT_VALUE_W = 27;  // signed bin level v, 20 fraction bits
+  localparam int unsigned DRIFT_EXTRA_W = 16;  // estimate fraction bits below those of v
+  localparam int unsigned DRIFT_ESTIMATE_W = DRIFT_VALUE_W + DRIFT_EXTRA_W;  // signed, 36 fraction bits
 
   // DERIVED SIZES
   // Each function takes the whole configuration and reads only the fields it needs.
@@ -235,6 +240,7 @@ package pmd_pkg;
   localparam int unsigned MODE_CHARGE_SHARING = 0;
   localparam int unsigned MODE_PILEUP = 1;
   localparam int unsigned MODE_BINNING = 2;
+  localparam int unsigned MODE_DRIFT = 3;
 
   // committed parameters of one calibration epoch
   typedef struct packed {
@@ -245,6 +251,9 @@ package pmd_pkg;
     logic [COUNT_W-1:0]      sat_level;
     logic [RATE_SHIFT_W-1:0] rate_shift;
     logic [X_W-1:0]          x_max;
+    logic [DRIFT_COLUMNS_W-1:0] drift_left;
+    logic [DRIFT_COLUMNS_W-1:0] drift_right;
+    logic [DRIFT_SHIFT_W-1:0]   drift_shift;
   } pmd_params_t;
 
   // LOADER ERROR CODES
@@ -295,6 +304,7 @@ package pmd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RATE_SHIFT = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_X_MAX = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_MODES = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_SHIFT = 12'h060;  // one word a material
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVE_DEGREE = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVE_MODES = 12'h084;
@@ -317,6 +327,8 @@ package pmd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_FLAG_COUNT = 12'h310;  // one word a flag, 0 to 6
   localparam logic [APB_ADDR_W-1:0] REG_STAT_MIN = 12'h340;  // one word a material
   localparam logic [APB_ADDR_W-1:0] REG_STAT_MAX = 12'h360;  // one word a material
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_OFFSET = 12'h380;  // one word a bin
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_ESTIMATE = 12'h3A0;  // one word a bin
 
   localparam logic [31:0] ID_VALUE = 32'h504D_4401;
 
