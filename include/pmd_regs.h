@@ -20,6 +20,7 @@
 #define PMD_REG_RATE_SHIFT          0x050u
 #define PMD_REG_X_MAX               0x054u
 #define PMD_REG_MODES               0x058u
+#define PMD_REG_DRIFT               0x05Cu
 #define PMD_REG_OUT_SHIFT(m)        (0x060u + 4u * (unsigned)(m))
 #define PMD_REG_ACTIVE_DEGREE       0x080u
 #define PMD_REG_ACTIVE_MODES        0x084u
@@ -42,6 +43,8 @@
 #define PMD_REG_STAT_FLAG_COUNT(f)  (0x310u + 4u * (unsigned)(f))
 #define PMD_REG_STAT_MIN(m)         (0x340u + 4u * (unsigned)(m))
 #define PMD_REG_STAT_MAX(m)         (0x360u + 4u * (unsigned)(m))
+#define PMD_REG_DRIFT_OFFSET(b)     (0x380u + 4u * (unsigned)(b))
+#define PMD_REG_DRIFT_ESTIMATE(b)   (0x3A0u + 4u * (unsigned)(b))
 
 /* Highest material count that the OUT_SHIFT, STAT_MIN and STAT_MAX windows hold */
 #define PMD_MATERIALS_LIMIT         8u
@@ -111,7 +114,21 @@
 #define PMD_MODES_CHARGE_SHARING    (1u << 0)
 #define PMD_MODES_PILEUP            (1u << 1)
 #define PMD_MODES_BINNING           (1u << 2)
-#define PMD_MODES_MASK              0x00000007u
+#define PMD_MODES_DRIFT             (1u << 3)
+#define PMD_MODES_MASK              0x0000000Fu
+
+/* DRIFT, reference columns at each row end and the update shift, each 0 to 15 */
+#define PMD_DRIFT_LEFT_SHIFT        0u
+#define PMD_DRIFT_LEFT_MASK         0x0000000Fu
+#define PMD_DRIFT_RIGHT_SHIFT       8u
+#define PMD_DRIFT_RIGHT_MASK        0x00000F00u
+#define PMD_DRIFT_SHIFT_SHIFT       16u
+#define PMD_DRIFT_SHIFT_MASK        0x000F0000u
+#define PMD_DRIFT_FIELD_MAX         15u
+
+/* DRIFT_OFFSET, signed with 20 fraction bits, and DRIFT_ESTIMATE, signed with 25 */
+#define PMD_DRIFT_OFFSET_FRACTION_BITS   20u
+#define PMD_DRIFT_ESTIMATE_FRACTION_BITS 25u
 
 /* EDGE_GAIN and CORNER_GAIN, signed Q1.15 */
 #define PMD_GAIN_MASK               0x0000FFFFu

@@ -71,6 +71,13 @@ module pmd_regs
     input logic [CFG.MATERIALS-1:0][OUT_W-1:0] stat_min_i,
     input logic [CFG.MATERIALS-1:0][OUT_W-1:0] stat_max_i,
 
+    // drift status
+    input logic [CFG.BINS-1:0][   DRIFT_VALUE_W-1:0] drift_offset_i,
+    // The estimate reads without its low DRIFT_ESTIMATE_LSB bits.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [CFG.BINS-1:0][DRIFT_ESTIMATE_W-1:0] drift_estimate_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     output logic irq_o
 );
 
@@ -101,6 +108,10 @@ module pmd_regs
   localparam int unsigned LOAD_ERROR_LSB = 8;
   localparam int unsigned LOAD_INDEX_LSB = 16;
   localparam int unsigned LOADED_COPY1_LSB = 8;
+  localparam int unsigned DRIFT_LEFT_LSB = 0;
+  localparam int unsigned DRIFT_RIGHT_LSB = 8;
+  localparam int unsigned DRIFT_SHIFT_LSB = 16;
+  localparam int unsigned DRIFT_ESTIMATE_LSB = DRIFT_ESTIMATE_W - APB_DATA_W;
 
   // STORAGE
   logic                                          enable_q;
@@ -244,6 +255,12 @@ module pmd_regs
         writable = 1'b1;
         current  = 32'(params_q.modes);
       end
+      REG_DRIFT: begin
+        writable = 1'b1;
+        current  = (32'(params_q.drift_left) << DRIFT_LEFT_LSB) |
+            (32'(params_q.drift_right) << DRIFT_RIGHT_LSB) |
+            (32'(params_q.drift_shift) << DRIFT_SHIFT_LSB);
+      end
       REG_ACTIVE_DEGREE: current = 32'(active_degree_i);
       REG_ACTIVE_MODES: current = 32'(active_modes_i);
       REG_DESC_BASE_LO: begin
@@ -303,6 +320,14 @@ module pmd_regs
             writable = 1'b1;
             current  = 32'(corner_gain_q[b]);
           end
+          if (address == REG_DRIFT_OFFSET + APB_ADDR_W'(b << WORD_SHIFT)) begin
+            mapped  = 1'b1;
+            current = 32'(signed'(drift_offset_i[b]));
+          end
+          if (address == REG_DRIFT_ESTIMATE + APB_ADDR_W'(b << WORD_SHIFT)) begin
+            mapped  = 1'b1;
+            current = drift_estimate_i[b][DRIFT_ESTIMATE_LSB+:APB_DATA_W];
+          end
         end
         for (int unsigned f = 0; f < FLAG_COUNT; f++) begin
           if (address == REG_STAT_FLAG_COUNT + APB_ADDR_W'(f << WORD_SHIFT)) begin
@@ -343,21 +368,24 @@ module pmd_regs
   // CONTROL AND STAGING REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q            <= 1'b0;
-      pixels_per_view_q   <= PIXELS_PER_VIEW_RESET;
-      row_pixels_q        <= ROW_PIXELS_RESET;
-      close_timeout_q     <= TIMEOUT_RESET;
-      params_q.degree     <= DEGREE_RESET;
-      params_q.flux_ref   <= FLUX_REF_RESET;
-      params_q.starve_min <= STARVE_MIN_RESET;
-      params_q.sat_level  <= SAT_LEVEL_RESET;
-      params_q.rate_shift <= RATE_SHIFT_RESET;
-      params_q.x_max      <= X_MAX_RESET;
-      params_q.modes      <= '0;
-      desc_base_q         <= '0;
-      desc_count_q        <= '0;
-      quiesce_q           <= 1'b0;
-      irq_enable_q        <= '0;
+      enable_q             <= 1'b0;
+      pixels_per_view_q    <= PIXELS_PER_VIEW_RESET;
+      row_pixels_q         <= ROW_PIXELS_RESET;
+      close_timeout_q      <= TIMEOUT_RESET;
+      params_q.degree      <= DEGREE_RESET;
+      params_q.flux_ref    <= FLUX_REF_RESET;
+      params_q.starve_min  <= STARVE_MIN_RESET;
+      params_q.sat_level   <= SAT_LEVEL_RESET;
+      params_q.rate_shift  <= RATE_SHIFT_RESET;
+      params_q.x_max       <= X_MAX_RESET;
+      params_q.modes       <= '0;
+      params_q.drift_left  <= '0;
+      params_q.drift_right <= '0;
+      params_q.drift_shift <= '0;
+      desc_base_q          <= '0;
+      desc_count_q         <= '0;
+      quiesce_q            <= 1'b0;
+      irq_enable_q         <= '0;
     end else if (write_ok_q) begin
       unique case (address)
         REG_CTRL:               enable_q <= merged[0];
@@ -372,6 +400,11 @@ module pmd_regs
         REG_RATE_SHIFT:         params_q.rate_shift <= merged[RATE_SHIFT_W-1:0];
         REG_X_MAX:              params_q.x_max <= merged[X_W-1:0];
         REG_MODES:              params_q.modes <= merged[MODE_W-1:0];
+        REG_DRIFT: begin
+          params_q.drift_left  <= merged[DRIFT_LEFT_LSB+:DRIFT_COLUMNS_W];
+          params_q.drift_right <= merged[DRIFT_RIGHT_LSB+:DRIFT_COLUMNS_W];
+          params_q.drift_shift <= merged[DRIFT_SHIFT_LSB+:DRIFT_SHIFT_W];
+        end
         REG_DESC_BASE_LO:       desc_base_q[31:0] <= merged;
         REG_DESC_BASE_HI:       desc_base_q[63:32] <= merged;
         REG_DESC_COUNT:         desc_count_q <= merged[7:0];
@@ -566,6 +599,62 @@ module pmd_regs
       prdata_o[31:14] == '0 && prdata_o[12] == 1'b0 && prdata_o[7:6] == '0 && prdata_o[4] == 1'b0 &&
       prdata_o[13] == $past(loaded_i[1].pileup) && prdata_o[5] == $past(loaded_i[0].pileup))
   else $error("LOADED fields misplaced");
+
+  // DRIFT STATUS
+  localparam int unsigned WINDOW_LSB = 5;  // eight words a window
+  localparam int unsigned BIN_ADDR_W = WINDOW_LSB - WORD_SHIFT;
+
+  logic [APB_ADDR_W-WINDOW_LSB-1:0] window;
+  logic                             offset_window;
+  logic                             estimate_window;
+  logic                             status_read;
+  logic                             status_bin_mapped;
+  logic [           BIN_ADDR_W-1:0] status_bin;
+  logic [           APB_DATA_W-1:0] offset_word;
+  logic [           APB_DATA_W-1:0] estimate_word;
+
+  assign window = address[APB_ADDR_W-1:WINDOW_LSB];
+  assign offset_window = window == REG_DRIFT_OFFSET[APB_ADDR_W-1:WINDOW_LSB];
+  assign estimate_window = window == REG_DRIFT_ESTIMATE[APB_ADDR_W-1:WINDOW_LSB];
+  assign status_bin = address[WORD_SHIFT+:BIN_ADDR_W];
+  assign status_bin_mapped = 32'(status_bin) < BINS;
+  assign status_read = first && !pwrite_i && status_bin_mapped;
+
+  always_comb begin
+    offset_word   = '0;
+    estimate_word = '0;
+    for (int unsigned b = 0; b < BINS; b++) begin
+      if (32'(status_bin) == b) begin
+        offset_word   = APB_DATA_W'(signed'(drift_offset_i[b]));
+        estimate_word = drift_estimate_i[b][DRIFT_ESTIMATE_W-1-:APB_DATA_W];
+      end
+    end
+  end
+
+  drift_offset_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_read && offset_window |=> !pslverr_o && prdata_o == $past(
+      offset_word
+  ))
+  else $error("DRIFT_OFFSET read %h", prdata_o);
+
+  drift_estimate_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_read && estimate_window |=> !pslverr_o && prdata_o == $past(
+      estimate_word
+  ))
+  else $error("DRIFT_ESTIMATE read %h", prdata_o);
+
+  drift_status_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && (offset_window || estimate_window) && (pwrite_i || !status_bin_mapped) |=> pslverr_o)
+  else $error("drift status write or read past BINS accepted");
+
+  drift_fields_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && !pwrite_i && address == REG_DRIFT |=>
+      prdata_o[31:20] == '0 && prdata_o[15:12] == '0 && prdata_o[7:4] == '0)
+  else $error("DRIFT reads bits outside its fields");
 `endif
 
 endmodule
