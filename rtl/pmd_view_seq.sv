@@ -36,6 +36,7 @@ module pmd_view_seq
     input  logic view_active_i,
     output logic header_epoch_o,
     output logic header_new_calibration_o,
+    output logic header_drift_clear_o,
     output logic hold_header_o,
 
     // pixels in flight
@@ -84,6 +85,7 @@ module pmd_view_seq
   logic                                              pending_q;
   logic                                              held_q;
   logic                                              new_calibration_q;
+  logic                                              drift_clear_q;  // AIR since the last header
   logic                                              hold_seen_q;
   logic                                              granted_q;
   logic                                              commit_q;
@@ -135,6 +137,22 @@ module pmd_view_seq
       if (load_lost_i) begin
         calibrated_q <= 1'b0;
       end
+    end
+  end
+
+  // DRIFT CLEAR
+  // A commit in the edge of a header counts for that header, through the output below.
+  logic air_commit;
+
+  assign air_commit = commit && load_tables_i.air;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drift_clear_q <= 1'b0;
+    end else if (header_accept_i) begin
+      drift_clear_q <= 1'b0;
+    end else if (air_commit) begin
+      drift_clear_q <= 1'b1;
     end
   end
 
@@ -204,6 +222,7 @@ module pmd_view_seq
   assign hold_granted_o           = granted_q && hold_request_i;
   assign header_epoch_o           = epoch_q ^ pending_q;
   assign header_new_calibration_o = new_calibration_q || pending_q;
+  assign header_drift_clear_o     = drift_clear_q || (pending_q && load_tables_i.air);
   assign hold_header_o            = hold_request_i;
   assign params_o                 = params_q;
   assign select_o                 = select_q;
@@ -354,6 +373,27 @@ module pmd_view_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_flight_q[shadow] != '0 && flight_next[shadow] == 0 && !pending_q
       ##1 held_q && !load_busy_i && !pending_q |-> load_start_o);
+
+  // The clear flag is taken by exactly the first header after an AIR commit, and a commit in
+  // the header's own edge counts for that header.
+  a_drift_clear_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_accept_i |=> !drift_clear_q);
+
+  a_drift_clear_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      air_commit && !header_accept_i |=> drift_clear_q);
+
+  a_drift_clear_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(drift_clear_q) |-> $past(air_commit));
+
+  a_drift_clear_at_commit_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_accept_i && air_commit |-> header_drift_clear_o);
+
+  a_drift_clear_needs_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_accept_i && header_drift_clear_o |-> drift_clear_q || air_commit);
 
   // an epoch drains only at an output beat, never at a merge
   for (genvar e = 0; e < 2; e++) begin : g_drain
