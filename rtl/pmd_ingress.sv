@@ -19,16 +19,19 @@ module pmd_ingress
     output logic                        s_axis_tready_o,
 
     // view control
-    input  logic                      admit_i,
-    input  logic [pixel_width(CFG):0] pixels_per_view_i,
-    input  logic [pixel_width(CFG):0] row_pixels_i,
-    input  logic [     TIMEOUT_W-1:0] close_timeout_i,
-    input  logic                      header_epoch_i,
-    input  logic                      header_new_calibration_i,
-    input  logic                      header_row_modes_i,
-    input  logic                      hold_header_i,
-    output logic                      header_accept_o,
-    output logic                      view_active_o,
+    input  logic                       admit_i,
+    input  logic [ pixel_width(CFG):0] pixels_per_view_i,
+    input  logic [ pixel_width(CFG):0] row_pixels_i,
+    input  logic [      TIMEOUT_W-1:0] close_timeout_i,
+    input  logic                       header_epoch_i,
+    input  logic                       header_new_calibration_i,
+    input  logic                       header_row_modes_i,
+    input  logic                       header_drift_clear_i,
+    input  logic [DRIFT_COLUMNS_W-1:0] header_drift_left_i,
+    input  logic [DRIFT_COLUMNS_W-1:0] header_drift_right_i,
+    input  logic                       hold_header_i,
+    output logic                       header_accept_o,
+    output logic                       view_active_o,
 
     // pixels to the rate corrector
     output logic       pix_valid_o,
@@ -68,28 +71,32 @@ module pmd_ingress
   assign beat_flux   = TWO_BEAT_HEADER ? header_word[FLUX_W-1:0] : header_word[VIEW_W+:FLUX_W];
 
   // VIEW STATE
-  logic                          view_open_q;  // header accepted, record not yet pushed
-  logic                          flux_wait_q;  // two-beat header waiting for its flux beat
-  logic                          closing_q;  // pads to the count, then the record
-  logic                          view_active_q;
-  logic                          seen_header_q;
-  logic       [      VIEW_W-1:0] view_q;
-  logic       [      FLUX_W-1:0] flux_q;
-  logic                          epoch_q;
-  logic                          wide_q;  // ROW_PIXELS above ROW_MAX
-  logic                          row_wide_q;  // wide with a neighbour mode on
-  logic       [         PIX_W:0] remaining_q;  // pixels still owed to the view
-  logic       [       PIX_W-1:0] index_q;
-  logic       [       PIX_W-1:0] column_q;  // pixels left in the row after this one
-  logic       [       PIX_W-1:0] row_last_q;
-  logic       [ROW_PIXELS_W-1:0] row_pixels_q;
-  logic       [  RECEIVED_W-1:0] received_q;
-  logic                          truncated_q;
-  logic                          overlong_q;
-  logic                          gap_q;
-  logic                          flux_fault_q;
-  logic                          new_calibration_q;
-  logic       [   TIMEOUT_W-1:0] idle_count_q;
+  logic                             view_open_q;  // header accepted, record not yet pushed
+  logic                             flux_wait_q;  // two-beat header waiting for its flux beat
+  logic                             closing_q;  // pads to the count, then the record
+  logic                             view_active_q;
+  logic                             seen_header_q;
+  logic       [         VIEW_W-1:0] view_q;
+  logic       [         FLUX_W-1:0] flux_q;
+  logic                             epoch_q;
+  logic                             wide_q;  // ROW_PIXELS above ROW_MAX
+  logic                             row_wide_q;  // wide with a neighbour mode on
+  logic       [            PIX_W:0] remaining_q;  // pixels still owed to the view
+  logic       [          PIX_W-1:0] index_q;
+  logic       [          PIX_W-1:0] column_q;  // pixels left in the row after this one
+  logic       [          PIX_W-1:0] row_last_q;
+  logic       [   ROW_PIXELS_W-1:0] row_pixels_q;
+  logic       [     RECEIVED_W-1:0] received_q;
+  logic                             truncated_q;
+  logic                             overlong_q;
+  logic                             gap_q;
+  logic                             flux_fault_q;
+  logic                             new_calibration_q;
+  logic                             drift_clear_q;
+  logic       [DRIFT_COLUMNS_W-1:0] drift_left_q;
+  logic       [DRIFT_COLUMNS_W-1:0] drift_right_q;
+  logic       [DRIFT_COLUMNS_W-1:0] left_column_q;  // column from the row start, saturating
+  logic       [      TIMEOUT_W-1:0] idle_count_q;
 
   // OUTPUT REGISTER
   logic                          pix_valid_q;
@@ -127,6 +134,9 @@ module pmd_ingress
   logic                         flux_zero;
   logic                         wide;
   logic         [TIMEOUT_W-1:0] idle_next;
+  logic                         reference;
+  logic                         reference_left;
+  logic                         reference_right;
 
   assign view_full = (remaining_q == '0);
   assign header_beat = s_axis_tvalid_i && s_axis_tuser_i && admit_i;
@@ -177,6 +187,13 @@ module pmd_ingress
   assign header_accept_o = header_accept;
   assign view_active_o   = view_active_q || header_accept;
 
+  // REFERENCE COLUMNS
+  // column_q counts the pixels left in the row, so c >= W - DRIFT.RIGHT is column_q < RIGHT, and
+  // the left count only has to reach DRIFT.LEFT.
+  assign reference_left = left_column_q < drift_left_q;
+  assign reference_right = column_q < PIX_W'(drift_right_q);
+  assign reference = reference_left || reference_right;
+
   // NEXT PIXEL
   // tag.seq is left 0, because the binning unit numbers the beats at its output.
   always_comb begin
@@ -190,6 +207,8 @@ module pmd_ingress
     pix_data_d.tag.flags      = '0;
     pix_data_d.flux           = flux_q;
     pix_data_d.row_pixels     = row_pixels_q;
+    pix_data_d.reference      = reference;
+    pix_data_d.drift_clear    = drift_clear_q && (index_q == '0);
     if (pad_emit) begin
       pix_data_d.tag.flags[FLAG_PADDED] = 1'b1;
       pix_data_d.count                  = '0;
@@ -239,6 +258,10 @@ module pmd_ingress
       gap_q             <= 1'b0;
       flux_fault_q      <= 1'b0;
       new_calibration_q <= 1'b0;
+      drift_clear_q     <= 1'b0;
+      drift_left_q      <= '0;
+      drift_right_q     <= '0;
+      left_column_q     <= '0;
       idle_count_q      <= '0;
     end else begin
       // idle timer
@@ -295,6 +318,10 @@ module pmd_ingress
         overlong_q        <= 1'b0;
         gap_q             <= gap;
         new_calibration_q <= header_new_calibration_i;
+        drift_clear_q     <= header_drift_clear_i;
+        drift_left_q      <= header_drift_left_i;
+        drift_right_q     <= header_drift_right_i;
+        left_column_q     <= '0;
         if (!TWO_BEAT_HEADER) begin
           flux_q       <= flux_zero ? FLUX_W'(1) : beat_flux;
           flux_fault_q <= flux_zero;
@@ -308,6 +335,11 @@ module pmd_ingress
         remaining_q <= remaining_q - 1'b1;
         index_q     <= index_q + 1'b1;
         column_q    <= (column_q == '0) ? row_last_q : column_q - 1'b1;
+        if (column_q == '0) begin
+          left_column_q <= '0;
+        end else if (left_column_q != '1) begin
+          left_column_q <= left_column_q + 1'b1;
+        end
       end
 
       // received count
@@ -433,15 +465,19 @@ module pmd_ingress
 
   // VIEW ACCOUNTING
   // These counters follow each view from its header apart from the view registers above.
-  logic                  record_owed;
-  logic [       PIX_W:0] view_pixels;
-  logic [       PIX_W:0] view_emitted;
-  logic [RECEIVED_W-1:0] view_beats;  // kept and cut beats
-  logic [       PIX_W:0] view_row_pixels;
-  logic                  pixel_stalled;
-  logic                  link_pixel;
-  logic                  beat_kept;
-  logic                  pixel_offered;
+  logic                       record_owed;
+  logic [            PIX_W:0] view_pixels;
+  logic [            PIX_W:0] view_emitted;
+  logic [     RECEIVED_W-1:0] view_beats;  // kept and cut beats
+  logic [            PIX_W:0] view_row_pixels;
+  logic                       pixel_stalled;
+  logic                       link_pixel;
+  logic                       beat_kept;
+  logic                       pixel_offered;
+  logic [            PIX_W:0] view_column;  // column of the next pixel, counted up
+  logic                       view_clear;
+  logic [DRIFT_COLUMNS_W-1:0] view_left;
+  logic [DRIFT_COLUMNS_W-1:0] view_right;
 
   assign link_pixel = s_axis_tvalid_i && s_axis_tready_o && !s_axis_tuser_i;
   assign beat_kept = view_open_q && !flux_wait_q && !closing_q &&
@@ -456,12 +492,17 @@ module pmd_ingress
       view_beats      <= '0;
       view_row_pixels <= '0;
       pixel_stalled   <= 1'b0;
+      view_column     <= '0;
+      view_clear      <= 1'b0;
+      view_left       <= '0;
+      view_right      <= '0;
     end else begin
       if (rec_push) begin
         record_owed <= 1'b0;
       end
       if (emit) begin
         view_emitted <= view_emitted + 1'b1;
+        view_column  <= (view_column + 1'b1 == view_row_pixels) ? '0 : view_column + 1'b1;
       end
       if (link_pixel && view_open_q && !flux_wait_q && !closing_q && (view_beats != '1)) begin
         view_beats <= view_beats + 1'b1;
@@ -472,6 +513,10 @@ module pmd_ingress
         view_emitted    <= '0;
         view_beats      <= '0;
         view_row_pixels <= row_pixels_i;
+        view_column     <= '0;
+        view_clear      <= header_drift_clear_i;
+        view_left       <= header_drift_left_i;
+        view_right      <= header_drift_right_i;
       end
       pixel_stalled <= pix_valid_o && !pix_ready_i;
     end
@@ -528,6 +573,23 @@ module pmd_ingress
       emit |-> pix_data_d.row_pixels == ROW_PIXELS_W'(view_row_pixels))
   else
     $error("pixel carries ROW_PIXELS %0d, its header %0d", pix_data_d.row_pixels, view_row_pixels);
+
+  pixel_reference_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> pix_data_d.reference == (32'(view_column) < 32'(view_left) ||
+      32'(view_column) + 32'(view_right) >= 32'(view_row_pixels)))
+  else $error("pixel at column %0d marked reference %0d", view_column, pix_data_d.reference);
+
+  pixel_drift_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit |-> pix_data_d.drift_clear == (view_clear && view_emitted == '0))
+  else
+    $error("pixel %0d of its view carries drift clear %0d", view_emitted, pix_data_d.drift_clear);
+
+  drift_clear_first_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pix_valid_o && pix_data_o.drift_clear |-> pix_data_o.tag.view_first)
+  else $error("drift clear on pixel %0d of a view", pix_data_o.tag.index);
 
   record_counts_own_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> rec_d.received == view_beats)

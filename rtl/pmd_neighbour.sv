@@ -71,7 +71,7 @@ module pmd_neighbour
   // payload-buffer entry, the tag without the sequence number and the wide bit, which the
   // window pixels do not need
   typedef struct packed {
-    logic              slot;        // flux register of the view
+    logic              slot;         // flux register of the view
     logic [BINS-1:0]   starved;
     logic [PIX_W-1:0]  index;
     logic              row_end;
@@ -79,6 +79,8 @@ module pmd_neighbour
     logic              view_last;
     logic              epoch;
     logic              bad;
+    logic              reference;
+    logic              drift_clear;
     logic [FLAG_W-1:0] flags;
   } payload_t;
 
@@ -385,15 +387,17 @@ module pmd_neighbour
   payload_t look_payload;
 
   always_comb begin
-    look_payload.slot       = in_slot_q;
-    look_payload.starved    = look_q.starved;
-    look_payload.index      = look_q.tag.index;
-    look_payload.row_end    = look_q.tag.row_end;
-    look_payload.view_first = look_q.tag.view_first;
-    look_payload.view_last  = look_q.tag.view_last;
-    look_payload.epoch      = look_q.tag.epoch;
-    look_payload.bad        = look_bad;
-    look_payload.flags      = look_q.tag.flags;
+    look_payload.slot        = in_slot_q;
+    look_payload.starved     = look_q.starved;
+    look_payload.index       = look_q.tag.index;
+    look_payload.row_end     = look_q.tag.row_end;
+    look_payload.view_first  = look_q.tag.view_first;
+    look_payload.view_last   = look_q.tag.view_last;
+    look_payload.epoch       = look_q.tag.epoch;
+    look_payload.bad         = look_bad;
+    look_payload.reference   = look_q.reference;
+    look_payload.drift_clear = look_q.drift_clear;
+    look_payload.flags       = look_q.tag.flags;
   end
 
   always_ff @(posedge clk_i) begin
@@ -545,6 +549,8 @@ module pmd_neighbour
     result_d.tag.flags      = centre_payload_q.flags;
     result_d.flux           = flux_q[centre_payload_q.slot];
     result_d.row_pixels     = view_row_pixels_q[centre_payload_q.slot];
+    result_d.reference      = centre_payload_q.reference;
+    result_d.drift_clear    = centre_payload_q.drift_clear;
     result_d.correct        = 1'b1;
     result_d.members        = MEMBER_W'(1);
     result_d.starved        = centre_payload_q.starved;
@@ -619,12 +625,14 @@ module pmd_neighbour
   assign look_leave  = bypass_move || input_issue;
 
   always_comb begin
-    bypass_d            = '0;
-    bypass_d.tag        = look_tag;
-    bypass_d.flux       = look_q.flux;
-    bypass_d.row_pixels = look_q.row_pixels;
-    bypass_d.members    = MEMBER_W'(1);
-    bypass_d.starved    = look_q.starved;
+    bypass_d             = '0;
+    bypass_d.tag         = look_tag;
+    bypass_d.flux        = look_q.flux;
+    bypass_d.row_pixels  = look_q.row_pixels;
+    bypass_d.reference   = look_q.reference;
+    bypass_d.drift_clear = look_q.drift_clear;
+    bypass_d.members     = MEMBER_W'(1);
+    bypass_d.starved     = look_q.starved;
     for (int unsigned b = 0; b < BINS; b++) begin
       bypass_d.count[b] = WINDOW_COUNT_W'(look_q.count[b]);
     end
@@ -932,7 +940,9 @@ module pmd_neighbour
       out_data_o.tag.view_first == departing.tag.view_first &&
       out_data_o.tag.view_last == departing.tag.view_last &&
       out_data_o.tag.epoch == departing.tag.epoch &&
-      out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved)
+      out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved &&
+      out_data_o.reference == departing.reference &&
+      out_data_o.drift_clear == departing.drift_clear)
   else
     $error("output %0d is not input %0d (pixel %0d)", departed_q, departed_q, departing.tag.index);
 

@@ -17,21 +17,26 @@ module tb_ingress
     input  logic                        s_axis_tvalid,
     output logic                        s_axis_tready,
 
-    input  logic                      admit_i,
-    input  logic [pixel_width(CFG):0] pixels_per_view_i,
-    input  logic [pixel_width(CFG):0] row_pixels_i,
-    input  logic [     TIMEOUT_W-1:0] close_timeout_i,
-    input  logic                      header_epoch_i,
-    input  logic                      header_new_calibration_i,
-    input  logic                      hold_header_i,
-    output logic                      header_accept_o,
-    output logic                      view_active_o,
+    input  logic                       admit_i,
+    input  logic [ pixel_width(CFG):0] pixels_per_view_i,
+    input  logic [ pixel_width(CFG):0] row_pixels_i,
+    input  logic [      TIMEOUT_W-1:0] close_timeout_i,
+    input  logic                       header_epoch_i,
+    input  logic                       header_new_calibration_i,
+    input  logic                       header_drift_clear_i,
+    input  logic [DRIFT_COLUMNS_W-1:0] header_drift_left_i,
+    input  logic [DRIFT_COLUMNS_W-1:0] header_drift_right_i,
+    input  logic                       hold_header_i,
+    output logic                       header_accept_o,
+    output logic                       view_active_o,
 
     output logic                        pix_valid_o,
     input  logic                        pix_ready_i,
     `PMD_TB_TAG_OUTPUTS(pix),
     output logic [          FLUX_W-1:0] pix_flux_o,
     output logic [CFG.BINS*COUNT_W-1:0] pix_count_o,
+    output logic                        pix_reference_o,
+    output logic                        pix_drift_clear_o,
 
     output logic                 rec_valid_o,
     input  logic                 rec_ready_i,
@@ -71,6 +76,9 @@ module tb_ingress
       .header_epoch_i          (header_epoch_i),
       .header_new_calibration_i(header_new_calibration_i),
       .header_row_modes_i      (1'b0),
+      .header_drift_clear_i    (header_drift_clear_i),
+      .header_drift_left_i     (header_drift_left_i),
+      .header_drift_right_i    (header_drift_right_i),
       .hold_header_i           (hold_header_i),
       .header_accept_o         (header_accept_o),
       .view_active_o           (view_active_o),
@@ -91,8 +99,10 @@ module tb_ingress
   );
 
   `PMD_TB_TAG_OUT(pix, pixel.tag)
-  assign pix_flux_o     = pixel.flux;
-  assign pix_count_o    = pixel.count;
+  assign pix_flux_o        = pixel.flux;
+  assign pix_count_o       = pixel.count;
+  assign pix_reference_o   = pixel.reference;
+  assign pix_drift_clear_o = pixel.drift_clear;
 
   assign rec_view_o     = record.view;
   assign rec_received_o = record.received;

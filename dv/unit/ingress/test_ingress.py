@@ -1,4 +1,4 @@
-"""Unit test of pmd_ingress: view rules, pads, cuts, orphans, timeouts and records."""
+"""Unit test of pmd_ingress: view rules, pads, cuts, orphans, timeouts, records and drift bits."""
 
 import os
 import random
@@ -41,12 +41,15 @@ class IngressModel:
         v = self.view
         index = v["emitted"]
         last = index == v["ppv"] - 1
-        row_end = (index % v["row"]) == v["row"] - 1 or last
+        column = index % v["row"]
+        row_end = column == v["row"] - 1 or last
         flags = 1 << FLAG_PADDED if padded else 0
+        reference = column < v["left"] or column >= v["row"] - v["right"]
         self.pixels.append(
             dict(seq=0, index=index, row_end=int(row_end), first=int(index == 0),
                  last=int(last), epoch=v["epoch"], flags=flags, flux=v["flux"],
-                 counts=counts)
+                 counts=counts, reference=int(reference),
+                 drift_clear=int(v["drift_clear"] and index == 0))
         )
         v["emitted"] += 1
 
@@ -70,7 +73,8 @@ class IngressModel:
         self.events["flux_fault"] += 1
         self._close()
 
-    def header(self, number, flux, ppv, row, epoch, new_calibration):
+    def header(self, number, flux, ppv, row, epoch, new_calibration, drift_clear=0, left=0,
+               right=0):
         self.idle = 0
         if self.flux_wait:
             self._abort()
@@ -83,7 +87,8 @@ class IngressModel:
         self.previous = number
         self.events["view"] += 1
         self.view = dict(number=number, ppv=ppv, row=row, epoch=epoch, emitted=0, received=0,
-                         summary=summary, flux=1)
+                         summary=summary, flux=1, drift_clear=drift_clear, left=left,
+                         right=right)
         if BINS >= 4:
             self._set_flux(flux)
         else:
@@ -197,6 +202,9 @@ class Bench:
         dut.close_timeout_i.value = TIMEOUT
         dut.header_epoch_i.value = 0
         dut.header_new_calibration_i.value = 0
+        dut.header_drift_clear_i.value = 0
+        dut.header_drift_left_i.value = 0
+        dut.header_drift_right_i.value = 0
         dut.hold_header_i.value = 0
         dut.pix_ready_i.value = 0
         dut.rec_ready_i.value = 0
@@ -222,7 +230,9 @@ class Bench:
                          first=int(dut.pix_view_first_o.value),
                          last=int(dut.pix_view_last_o.value), epoch=int(dut.pix_epoch_o.value),
                          flags=int(dut.pix_flags_o.value), flux=int(dut.pix_flux_o.value),
-                         counts=int(dut.pix_count_o.value))
+                         counts=int(dut.pix_count_o.value),
+                         reference=int(dut.pix_reference_o.value),
+                         drift_clear=int(dut.pix_drift_clear_o.value))
                 )
             if int(dut.rec_valid_o.value) and int(dut.rec_ready_i.value):
                 self.records.append((int(dut.rec_view_o.value), int(dut.rec_received_o.value),
@@ -263,14 +273,21 @@ class Bench:
                 row = self.rng.choice([1, 3, 4, ppv])
                 epoch = self.rng.randrange(2)
                 new_calibration = int(self.rng.randrange(4) == 0)
+                drift_clear = self.rng.randrange(2)
+                left = self.rng.choice([0, 1, 2, 3, 15, self.rng.randrange(16)])
+                right = self.rng.choice([0, 1, 2, 3, 15, self.rng.randrange(16)])
                 dut.pixels_per_view_i.value = ppv
                 dut.row_pixels_i.value = row
                 dut.header_epoch_i.value = epoch
                 dut.header_new_calibration_i.value = new_calibration
+                dut.header_drift_clear_i.value = drift_clear
+                dut.header_drift_left_i.value = left
+                dut.header_drift_right_i.value = right
                 _, number, flux = item
                 tdata = number if BINS < 4 else number | (flux << 32)
                 await self.send(1, tdata)
-                self.model.header(number, flux, ppv, row, epoch, new_calibration)
+                self.model.header(number, flux, ppv, row, epoch, new_calibration, drift_clear,
+                                  left, right)
             elif kind == "flux":
                 await self.send(0, item[1])
                 self.model.pixel(item[1])

@@ -103,6 +103,10 @@ module tb_neighbour
     in_pixel.row_pixels     = in_row_pixels_i;
     in_pixel.starved        = in_starved_i;
     in_pixel.count          = in_count_i;
+    // The unit ignores the input sequence number, so its random bits also serve as the drift
+    // bits, which the units only pass on.
+    in_pixel.reference      = in_seq_i[0];
+    in_pixel.drift_clear    = in_seq_i[1] && in_view_first_i;
   end
 
   always_comb begin
