@@ -57,11 +57,13 @@ module pmd_binning
 
   // block issued into the sum stage
   typedef struct packed {
-    partial_t         lower;      // members of the odd row
-    logic             upper;      // even row from the row RAM, no member otherwise
+    partial_t         lower;        // members of the odd row
+    logic             upper;        // even row from the row RAM, no member otherwise
     logic [PIX_W-1:0] index;
     logic             row_end;
     logic             view_last;
+    logic             reference;
+    logic             drift_clear;
   } issue_t;
 
   typedef struct packed {
@@ -188,9 +190,14 @@ module pmd_binning
   assign input_issue = handshake && in_block;
   assign issue = flush_issue || input_issue;
 
+  logic issue_reference;
+  logic issue_drift_clear;
+
   always_comb begin
-    issue_d       = '0;
-    issue_d.index = block_index_q;
+    issue_d             = '0;
+    issue_d.index       = block_index_q;
+    issue_d.reference   = issue_reference;
+    issue_d.drift_clear = issue_drift_clear;
     if (state_q == STATE_FLUSH) begin
       issue_d.lower     = partial_empty();
       issue_d.upper     = flush_upper;
@@ -209,6 +216,22 @@ module pmd_binning
   logic              correct_q;
   logic [FLUX_W-1:0] flux_q;
 
+  // DRIFT FIELDS
+  // A block issues only after its view's first pixel, so the view registers hold its geometry.
+  logic                       drift_clear_q;  // the view's first pixel clears
+  logic [DRIFT_COLUMNS_W-1:0] drift_left;
+  logic [DRIFT_COLUMNS_W-1:0] drift_right;
+  logic [         PAIR_W-1:0] issue_column;
+  logic [         PAIR_W-1:0] issue_from_end;  // block columns after this one
+
+  assign drift_left = params_i[epoch_q].drift_left;
+  assign drift_right = params_i[epoch_q].drift_right;
+  assign issue_column = (state_q == STATE_FLUSH) ? flush_pair_q : in_pair;
+  assign issue_from_end = pair_last_q - issue_column;
+  assign issue_reference   = 32'(issue_column) < 32'(drift_left) ||
+      32'(issue_from_end) < 32'(drift_right);
+  assign issue_drift_clear = drift_clear_q && (block_index_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q            <= STATE_TAKE;
@@ -218,6 +241,7 @@ module pmd_binning
       pair_last_q        <= '0;
       epoch_q            <= 1'b0;
       correct_q          <= 1'b0;
+      drift_clear_q      <= 1'b0;
       block_index_q      <= '0;
       flush_pair_q       <= '0;
       flush_upper_last_q <= '0;
@@ -233,9 +257,10 @@ module pmd_binning
           row_odd_q    <= in_row_odd;
         end
         if (in_first) begin
-          pair_last_q <= in_pair_last;
-          epoch_q     <= in_data_i.tag.epoch;
-          correct_q   <= in_data_i.correct;
+          pair_last_q   <= in_pair_last;
+          epoch_q       <= in_data_i.tag.epoch;
+          correct_q     <= in_data_i.correct;
+          drift_clear_q <= in_data_i.drift_clear;
         end
         if (in_flush) begin
           state_q            <= STATE_FLUSH;
@@ -336,6 +361,8 @@ module pmd_binning
     sum_beat.pixel.tag.epoch      = epoch_q;
     sum_beat.pixel.tag.bad        = block_good == '0 && !block_padded;
     sum_beat.pixel.flux           = flux_q;
+    sum_beat.pixel.reference      = issue_q.reference;
+    sum_beat.pixel.drift_clear    = issue_q.drift_clear;
     sum_beat.pixel.binned         = 1'b1;
     sum_beat.pixel.correct        = correct_q;
     sum_beat.pixel.members        = block_good;
@@ -368,6 +395,8 @@ module pmd_binning
     past_beat.pixel.tag.epoch              = epoch_q;
     past_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
     past_beat.pixel.flux                   = flux_q;
+    past_beat.pixel.reference              = issue_q.reference;
+    past_beat.pixel.drift_clear            = issue_q.drift_clear;
     past_beat.pixel.binned                 = 1'b1;
     past_beat.pixel.correct                = correct_q;
   end
@@ -1018,6 +1047,75 @@ module pmd_binning
         due_head.epoch,
         flight_later
     );
+
+  // DRIFT REFERENCE AND CLEAR
+  // The output side counts the block column of every binned beat and keeps BW and the first
+  // pixel's clear of each binned view from its input. Unbinned pixels keep the bits they came with.
+  int unsigned drift_views_in_q;
+  int unsigned drift_views_out_q;
+  int unsigned drift_width_q     [VIEW_RING];
+  logic        drift_clear_ring_q[VIEW_RING];
+  int unsigned out_column_q;
+  int unsigned out_column;
+  int unsigned out_width;
+  logic        out_clear;
+  int unsigned out_left;
+  int unsigned out_right;
+
+  assign out_column = out_data_o.tag.view_first ? 0 : out_column_q;
+  assign out_width  = drift_width_q[drift_views_out_q%VIEW_RING];
+  assign out_clear  = drift_clear_ring_q[drift_views_out_q%VIEW_RING];
+  assign out_left   = int'(params_i[out_data_o.tag.epoch].drift_left);
+  assign out_right  = int'(params_i[out_data_o.tag.epoch].drift_right);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drift_views_in_q  <= 0;
+      drift_views_out_q <= 0;
+      out_column_q      <= 0;
+    end else begin
+      if (handshake && in_binned) begin
+        if (in_first) begin
+          drift_width_q[drift_views_in_q%VIEW_RING]      <= (int'(in_data_i.row_pixels) + 1) >> 1;
+          drift_clear_ring_q[drift_views_in_q%VIEW_RING] <= in_data_i.drift_clear;
+        end
+        if (in_data_i.tag.view_last) begin
+          drift_views_in_q <= drift_views_in_q + 1;
+        end
+      end
+      if (merge_valid_o) begin
+        out_column_q <= out_data_o.tag.row_end ? 0 : out_column + 1;
+        if (out_data_o.tag.view_last) begin
+          drift_views_out_q <= drift_views_out_q + 1;
+        end
+      end
+    end
+  end
+
+  block_reference_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o |-> out_data_o.reference == (out_column < out_left ||
+      out_column + out_right >= out_width))
+  else
+    $error(
+        "block %0d at column %0d of %0d marked reference %0d",
+        out_data_o.tag.index,
+        out_column,
+        out_width,
+        out_data_o.reference
+    );
+
+  block_drift_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_valid_o |-> out_data_o.drift_clear == (out_data_o.tag.view_first && out_clear))
+  else $error("block %0d carries drift clear %0d", out_data_o.tag.index, out_data_o.drift_clear);
+
+  unbinned_drift_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && due_waiting && !due_head.binned |->
+      out_data_o.reference == due_head.pixel.reference &&
+      out_data_o.drift_clear == due_head.pixel.drift_clear)
+  else $error("pixel %0d left with drift bits other than its own", due_head.index);
 
   // With R the longest output stall so far, a beat leaves at most PAIRS + 6 + (PAIRS + 3) x R
   // cycles after it is due.

@@ -19,7 +19,7 @@ module tb_binning;
 `endif
 
   // epoch 0 bins, epoch 1 does not
-  localparam logic [1:0][MODE_W-1:0] MODES = {3'b001, 3'b101};
+  localparam logic [1:0][MODE_W-1:0] MODES = {4'b0001, 4'b0101};
 
   typedef struct packed {
     window_pixel_t                    pixel;
@@ -47,10 +47,16 @@ module tb_binning;
   logic                               merge_epoch;
   logic signed   [FLIGHT_DELTA_W-1:0] merge_delta;
 
+  // reference columns of each epoch, drawn again at the start of each phase
+  logic          [               1:0][DRIFT_COLUMNS_W-1:0] drift_left;
+  logic          [               1:0][DRIFT_COLUMNS_W-1:0] drift_right;
+
   always_comb begin
     params = '0;
     for (int e = 0; e < 2; e++) begin
-      params[e].modes = MODES[e];
+      params[e].modes       = MODES[e];
+      params[e].drift_left  = drift_left[e];
+      params[e].drift_right = drift_right[e];
     end
   end
 
@@ -99,6 +105,7 @@ module tb_binning;
     logic                 correct;
     logic                 binned;
     logic          [31:0] flux;
+    logic                 clear;
     window_pixel_t        view         [];
 
     // shape
@@ -123,6 +130,7 @@ module tb_binning;
     correct = !wide && 1'($urandom);
     binned = MODES[epoch][MODE_BINNING] && !wide;
     flux = $urandom;
+    clear = 1'($urandom);
 
     // pixels
     view = new[pixels];
@@ -143,6 +151,8 @@ module tb_binning;
       pixel.row_pixels     = ROW_PIXELS_W'(width);
       pixel.correct        = correct;
       pixel.members        = MEMBER_W'(1);
+      pixel.reference      = 1'($urandom);
+      pixel.drift_clear    = clear && p == 0;
       if (pad) begin
         pixel.tag.flags[FLAG_PADDED] = 1'b1;
       end else begin
@@ -241,6 +251,8 @@ module tb_binning;
         beat.pixel.flux           = (k == 0) ? flux : '0;
         beat.pixel.binned         = 1'b1;
         beat.pixel.correct        = correct;
+        beat.pixel.reference      = c < drift_left[epoch] || c + drift_right[epoch] >= block_width;
+        beat.pixel.drift_clear    = clear && k == 0;
         beat.pixel.members        = MEMBER_W'(good);
         beat.pixel.starved        = (good != 0) ? starved : '0;
         if (padded) begin
@@ -355,6 +367,10 @@ module tb_binning;
     int unsigned allowed;
     waits_before = in_waits;
     flush_steps  = 0;
+    for (int e = 0; e < 2; e++) begin
+      drift_left[e]  = DRIFT_COLUMNS_W'(($urandom % 2 == 0) ? pick(0, 3) : pick(0, 15));
+      drift_right[e] = DRIFT_COLUMNS_W'(($urandom % 2 == 0) ? pick(0, 3) : pick(0, 15));
+    end
     for (int unsigned v = 0; v < views; v++) begin
       make_view($urandom);
     end
@@ -385,6 +401,8 @@ module tb_binning;
     blocks = 0;
     valid_percent = 0;
     ready_percent = 0;
+    drift_left = '0;
+    drift_right = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
