@@ -214,6 +214,14 @@ module pmd_top
   assign header_row_modes = params[header_epoch].modes[MODE_CHARGE_SHARING] |
       params[header_epoch].modes[MODE_BINNING];
 
+  // drift fields sampled with a header
+  logic                       header_drift_clear;
+  logic [DRIFT_COLUMNS_W-1:0] header_drift_left;
+  logic [DRIFT_COLUMNS_W-1:0] header_drift_right;
+
+  assign header_drift_left  = params[header_epoch].drift_left;
+  assign header_drift_right = params[header_epoch].drift_right;
+
   // INGRESS AND VIEW CHECKER
   pmd_ingress #(
       .CFG          (CFG),
@@ -233,6 +241,9 @@ module pmd_top
       .header_epoch_i          (header_epoch),
       .header_new_calibration_i(header_new_calibration),
       .header_row_modes_i      (header_row_modes),
+      .header_drift_clear_i    (header_drift_clear),
+      .header_drift_left_i     (header_drift_left),
+      .header_drift_right_i    (header_drift_right),
       .hold_header_i           (hold_header),
       .header_accept_o         (header_accept),
       .view_active_o           (view_active),
@@ -519,6 +530,7 @@ module pmd_top
       .view_active_i           (view_active),
       .header_epoch_o          (header_epoch),
       .header_new_calibration_o(header_new_calibration),
+      .header_drift_clear_o    (header_drift_clear),
       .hold_header_o           (hold_header),
       .pixel_in_i              (raw_valid & raw_ready),
       .pixel_in_epoch_i        (raw_pixel.tag.epoch),
@@ -617,6 +629,8 @@ module pmd_top
       .stat_flag_count_i (stat_flag_count),
       .stat_min_i        (stat_min),
       .stat_max_i        (stat_max),
+      .drift_offset_i    ('0),
+      .drift_estimate_i  ('0),
       .irq_o             (irq_o)
   );
 
