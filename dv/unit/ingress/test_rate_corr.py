@@ -17,7 +17,7 @@ BIN_WIDTH = 2
 COUNT_W = 16
 CORR_W = 20
 COEF_W = 24
-MODE_W = 3
+MODE_W = 4
 RATE_SHIFT_W = 5
 SEGMENTS = 32
 FLAG_STARVED = 0
@@ -34,9 +34,10 @@ COEF_MAX = (1 << 23) - 1
 
 
 def configure(dut):
-    """Take the number of bins from the port width."""
-    global BINS, BIN_WIDTH
+    """Take the number of bins and the mode width from the port widths."""
+    global BINS, BIN_WIDTH, MODE_W
     BINS = len(dut.in_count_i) // COUNT_W
+    MODE_W = len(dut.modes_i) // 2
     BIN_WIDTH = max(1, (BINS - 2).bit_length())
     dut._log.info("BINS %d", BINS)
 
