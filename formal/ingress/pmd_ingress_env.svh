@@ -17,6 +17,9 @@
     input logic                                 header_epoch_i, \
     input logic                                 header_new_calibration_i, \
     input logic                                 header_row_modes_i, \
+    input logic                                 header_drift_clear_i, \
+    input logic [ pmd_pkg::DRIFT_COLUMNS_W-1:0] header_drift_left_i, \
+    input logic [ pmd_pkg::DRIFT_COLUMNS_W-1:0] header_drift_right_i, \
     input logic                                 hold_header_i, \
     input logic                                 pix_ready_i, \
     input logic                                 rec_ready_i
@@ -53,6 +56,9 @@
       .header_epoch_i          (header_epoch_i), \
       .header_new_calibration_i(header_new_calibration_i), \
       .header_row_modes_i      (header_row_modes_i), \
+      .header_drift_clear_i    (header_drift_clear_i), \
+      .header_drift_left_i     (header_drift_left_i), \
+      .header_drift_right_i    (header_drift_right_i), \
       .hold_header_i           (hold_header_i), \
       .header_accept_o         (outputs.header_accept), \
       .view_active_o           (outputs.view_active), \

@@ -95,6 +95,13 @@ module pmd_ingress_formal
   logic         [      DATA_W-1:0] kept_data_q;
   logic                            pad_allowed_q;  // the view was closing last cycle
 
+  // DRIFT FIELDS OF THE VIEW
+  localparam int unsigned LEFT_COLUMN_MAX = (1 << DRIFT_COLUMNS_W) - 1;  // the ingress count saturates
+
+  logic                       drift_clear_q;
+  logic [DRIFT_COLUMNS_W-1:0] drift_left_q;
+  logic [DRIFT_COLUMNS_W-1:0] drift_right_q;
+
   // OUTPUT PORT HISTORY
   logic                            pix_stalled_q;
   raw_pixel_t                      pix_data_q;
@@ -155,6 +162,9 @@ module pmd_ingress_formal
       kept_last_q   <= 1'b0;
       kept_data_q   <= '0;
       pad_allowed_q <= 1'b0;
+      drift_clear_q <= 1'b0;
+      drift_left_q  <= '0;
+      drift_right_q <= '0;
       pix_stalled_q <= 1'b0;
       pix_data_q    <= '0;
       rec_stalled_q <= 1'b0;
@@ -221,6 +231,9 @@ module pmd_ingress_formal
         pad_seen_q    <= 1'b0;
         view_q        <= beat_view;
         epoch_q       <= header_epoch_i;
+        drift_clear_q <= header_drift_clear_i;
+        drift_left_q  <= header_drift_left_i;
+        drift_right_q <= header_drift_right_i;
         if (!TWO_BEAT_HEADER) begin
           flux_q <= (beat_flux == '0) ? FLUX_W'(1) : beat_flux;
         end
@@ -286,6 +299,9 @@ module pmd_ingress_formal
         assert (dut.pix_data.tag.seq == '0);
         assert (dut.pix_data.flux == flux_q);
         assert (dut.pix_data.row_pixels == row_pixels_q);
+        assert (dut.pix_data.reference == (32'(column_q) < 32'(drift_left_q) ||
+                                           32'(column_q) + 32'(drift_right_q) > 32'(row_last_q)));
+        assert (dut.pix_data.drift_clear == (drift_clear_q && offered_q == '0));
         if (offer_pad) begin
           assert (pad_allowed_q);
           assert (dut.pix_data.tag.flags == FLAG_W'(1 << FLAG_PADDED));
@@ -341,6 +357,9 @@ module pmd_ingress_formal
       assert (u_ingress.row_last_q == row_last_q);
       assert (u_ingress.row_pixels_q == row_pixels_q);
       assert (u_ingress.row_wide_q == row_wide_q);
+      assert (u_ingress.drift_clear_q == drift_clear_q);
+      assert (u_ingress.drift_left_q == drift_left_q);
+      assert (u_ingress.drift_right_q == drift_right_q);
       assert (view_pixels_q <= PIXELS_MAX);
       assert (offered_total <= view_pixels_q);
       assert (u_ingress.remaining_q == view_pixels_q - offered_total);
@@ -352,6 +371,8 @@ module pmd_ingress_formal
         assert (view_pixels_q != '0);
         assert (column_q <= row_last_q);
         assert (u_ingress.column_q == row_last_q - column_next);
+        assert (32'(u_ingress.left_column_q) ==
+                ((32'(column_next) < LEFT_COLUMN_MAX) ? 32'(column_next) : LEFT_COLUMN_MAX));
         assert (!pad_seen_q || closing_q);
         if (!closing_q) begin
           assert (kept_q == offered_total);
