@@ -60,6 +60,7 @@ module pmd_view_seq_formal
   logic                                                  header_accept;
   logic                                                  view_active;
   logic                                                  header_epoch;
+  logic                                                  header_drift_clear;
   logic                                                  pixel_in;
   logic                                                  pixel_out;
   logic                                                  pixel_merge;
@@ -103,6 +104,7 @@ module pmd_view_seq_formal
       .view_active_i           (view_active),
       .header_epoch_o          (header_epoch),
       .header_new_calibration_o(new_calibration),
+      .header_drift_clear_o    (header_drift_clear),
       .hold_header_o           (hold_header),
       .pixel_in_i              (pixel_in),
       .pixel_in_epoch_i        (view_epoch_q),
@@ -476,9 +478,50 @@ module pmd_view_seq_formal
     end
   end
 
+  // DRIFT CLEAR
+  // A header's clear is checked in the next cycle, where a commit at the header's own edge has
+  // become visible. Commits seen in the cycle after a header belong to that header.
+  logic air_commit_seen;  // a commit that loaded AIR took effect at the last edge
+  logic air_since_q;  // such commits since the cycle after the last header
+  logic air_at_header_q;
+  logic header_q;
+  logic header_clear_q;
+
+  assign air_commit_seen = active_epoch != epoch_q && tables_q.air;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      air_since_q     <= 1'b0;
+      air_at_header_q <= 1'b0;
+      header_q        <= 1'b0;
+      header_clear_q  <= 1'b0;
+    end else begin
+      header_q <= header_accept;
+      if (header_accept) begin
+        air_since_q     <= 1'b0;
+        air_at_header_q <= air_since_q || (air_commit_seen && !header_q);
+        header_clear_q  <= header_drift_clear;
+      end else begin
+        air_since_q <= air_since_q || (air_commit_seen && !header_q);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && started_q) begin
+      if (header_q) begin
+        assert (header_clear_q == (air_at_header_q || air_commit_seen));
+      end
+      assert (u_view_seq.drift_clear_q == (air_since_q || (air_commit_seen && !header_q)));
+    end
+  end
+
   // REACHABILITY
   always_comb begin
     if (rst_ni && started_q) begin
+      cover (header_q && header_clear_q && air_commit_seen);
+      cover (header_q && header_clear_q && !air_commit_seen);
+      cover (header_q && !header_clear_q && committed_q && active_epoch != epoch_q);
       cover (committed_q && active_epoch != epoch_q && view_q);
       cover (hold_granted && flight_q == '0);
       cover (start && committed_q);
