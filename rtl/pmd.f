@@ -11,6 +11,7 @@ rtl/pmd_rate_corr.sv
 rtl/pmd_neighbour.sv
 rtl/pmd_binning.sv
 rtl/pmd_log_unit.sv
+rtl/pmd_air_drift.sv
 rtl/pmd_log_norm.sv
 rtl/pmd_badpix.sv
 rtl/pmd_distrib.sv

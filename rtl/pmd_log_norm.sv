@@ -30,7 +30,10 @@ module pmd_log_norm
     input pmd_select_t [1:0] select_i,
 
     input logic         table_write_valid_i,
-    input table_write_t table_write_i
+    input table_write_t table_write_i,
+
+    output logic [CFG.BINS-1:0][   DRIFT_VALUE_W-1:0] drift_offset_o,
+    output logic [CFG.BINS-1:0][DRIFT_ESTIMATE_W-1:0] drift_estimate_o
 );
 
   // SIZES
@@ -42,6 +45,7 @@ module pmd_log_norm
   localparam int unsigned STEP_W = $clog2(2 * BINS + 2);
   localparam int unsigned NORM_W = LOG_W + 1;  // signed flux norm
   localparam int unsigned LEVEL_W = LOG_W + 3;  // signed bin level before rounding
+  localparam int unsigned LINE_W = LEVEL_W + 1;  // level less the drift offset
   localparam int unsigned ROUND_SHIFT = LOG_FRAC_W - 12;
   localparam int unsigned PRODUCT_W = DIFF_W + GAIN_W;
   localparam int unsigned SHARE_W = PRODUCT_W + 3;  // m << 15 plus two products
@@ -56,6 +60,7 @@ module pmd_log_norm
   localparam logic [X_W-1:0] X_FULL = '1;
   localparam logic [BLOCK_COUNT_W-1:0] PIXEL_FULL = BLOCK_COUNT_W'((1 << WINDOW_COUNT_W) - 1);
   localparam logic [BLOCK_COUNT_W-1:0] BLOCK_FULL = '1;
+  localparam logic [MEMBER_W-1:0] MEMBERS_FULL = MEMBER_W'(4);
 
   if (SHARE_W < BLOCK_COUNT_W + GAIN_FRACTION_W + 2) begin : g_share_narrow
     $fatal(1, "charge-sharing sum narrower than the scaled block count");
@@ -76,16 +81,20 @@ module pmd_log_norm
     slot_kind_e                kind;
     logic [BIN_W-1:0]          bin;
     logic                      starved;
-    logic                      empty;    // t = 0 on a corrected bin
-    logic                      norm;     // flux-norm register of the view
-    logic                      block;    // clamp t to 24 bits instead of 22
-    logic                      blank;    // block with no good member, not padded
-    logic [MEMBER_W-1:0]       members;  // good members of a block, 0 for a pixel
-    logic [WINDOW_COUNT_W-1:0] count;    // m of the bin, read when the edge product leaves
+    logic                      empty;     // t = 0 on a corrected bin
+    logic                      norm;      // flux-norm register of the view
+    logic                      block;     // clamp t to 24 bits instead of 22
+    logic                      blank;     // block with no good member, not padded
+    logic [MEMBER_W-1:0]       members;   // good members of a block, 0 for a pixel
+    logic [WINDOW_COUNT_W-1:0] count;     // m of the bin, read when the edge product leaves
+    logic                      updating;  // bin of a pixel that may update the drift estimates
+    logic                      clear;     // flux-reference slot of a view that clears them
     pixel_tag_t                pixel;
   } slot_t;
 
   logic                        advance;
+  logic                        out_valid_q;
+  line_pixel_t                 out_data_q;
 
   // LOOK-AHEAD FROM THE LOG DATAPATH
   logic                        next_valid;
@@ -116,12 +125,19 @@ module pmd_log_norm
   logic                     norm_select_q;
   gain_set_t                gains;
   logic                     blank;
+  logic                     updating;
 
   assign correct = in_data_i.correct;
-  assign gains   = gains_i[in_data_i.tag.epoch];
+  assign gains = gains_i[in_data_i.tag.epoch];
 
   // A block without good members is bad, so its bins are forced to 0xFFFF without STARVED.
-  assign blank   = in_data_i.binned && in_data_i.members == '0 && !in_data_i.tag.flags[FLAG_PADDED];
+  assign blank = in_data_i.binned && in_data_i.members == '0 && !in_data_i.tag.flags[FLAG_PADDED];
+
+  // Bad, padded and saturated pixels and blocks short of a member never update, whatever their
+  // column. Starved bins are left out later, per bin.
+  assign updating = in_data_i.reference && !in_data_i.tag.bad &&
+      !in_data_i.tag.flags[FLAG_PADDED] && !in_data_i.tag.flags[FLAG_SATURATED] &&
+      !(in_data_i.binned && in_data_i.members != MEMBERS_FULL);
 
   always_comb begin
     step = step_q;
@@ -175,6 +191,12 @@ module pmd_log_norm
     issue_slot.pixel   = in_data_i.tag;
     if (in_data_i.binned && step >= STEP_FIRST_BIN) begin
       issue_slot.members = in_data_i.members;
+    end
+    if (step >= STEP_FIRST_BIN) begin
+      issue_slot.updating = updating;
+    end
+    if (step == STEP_REF) begin
+      issue_slot.clear = in_data_i.drift_clear;
     end
   end
 
@@ -309,9 +331,6 @@ module pmd_log_norm
   assign log_bin  = log_valid && log_slot.kind == SLOT_BIN;
   assign log_last = log_slot.bin == BIN_W'(BINS - 1);
 
-  // The whole pipeline holds only when a finished pixel meets a full output register.
-  assign advance  = !(log_bin && log_last && out_valid_o && !out_ready_i);
-
   // AIR REFERENCES
   // Read data is valid only in the cycle after the read, so the entry is read again for every
   // bin, one cycle before the bin leaves the log datapath. The read follows the slot that the log
@@ -375,25 +394,148 @@ module pmd_log_norm
     end
   end
 
-  // NORMALIZATION AND CLAMPS
+  // NORMALIZATION
   // The rounding half is placed below the air reference, whose low eight bits are zero.
   logic        [    X_W-1:0] air_bin;
   logic signed [LEVEL_W-1:0] level;
-  logic        [    X_W-1:0] x;
 
   assign air_bin = air_entry[log_slot.bin];
   assign level = LEVEL_W'({air_bin, ROUND_HALF}) + LEVEL_W'(norm_q[log_slot.norm]) -
       LEVEL_W'(log_value);
 
-  always_comb begin
-    if (log_slot.starved || (!level[LEVEL_W-1] && level[LEVEL_W-2:ROUND_SHIFT+X_W] != '0)) begin
-      x = X_FULL;
-    end else if (level[LEVEL_W-1]) begin
-      x = '0;
-    end else begin
-      x = level[ROUND_SHIFT+:X_W];
+  // OFFSET-SUBTRACT STAGE
+  // The drift offset takes a stage of its own, because as a fourth operand of the level sum it
+  // would not meet the clock.
+  logic                      subtract_valid_q;
+  logic signed [LEVEL_W-1:0] subtract_level_q;
+  logic        [  BIN_W-1:0] subtract_bin_q;
+  logic                      subtract_starved_q;
+  logic                      subtract_empty_q;
+  logic                      subtract_updating_q;
+  pixel_tag_t                subtract_pixel_q;
+  logic                      subtract_last;
+  logic                      subtract_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      subtract_valid_q <= 1'b0;
+    end else if (advance) begin
+      subtract_valid_q <= log_bin;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && log_bin) begin
+      subtract_level_q    <= level;
+      subtract_bin_q      <= log_slot.bin;
+      subtract_starved_q  <= log_slot.starved;
+      subtract_empty_q    <= log_slot.empty;
+      subtract_updating_q <= log_slot.updating;
+      subtract_pixel_q    <= log_slot.pixel;
+    end
+  end
+
+  assign subtract_last  = subtract_bin_q == BIN_W'(BINS - 1);
+  assign subtract_first = subtract_pixel_q.view_first && subtract_bin_q == '0;
+
+  // DRIFT START
+  // The flux-reference slot of a view's first pixel marks the start. The last bin of a
+  // charge-sharing pixel ahead of it may still be behind that slot (the tail), and the start then
+  // waits until that bin has left this stage. The first bin waits here until the cycle after the
+  // handshake, so that it sees the new offsets and its own update follows the copy.
+  logic start_mark;
+  logic start_valid;
+  logic start_ready;
+  logic start_pending_q;
+  logic start_tail_q;
+  logic start_clear_q;
+  logic start_copy_q;
+  logic pixel_open_q;  // the last bin to leave the log datapath was not a pixel's last
+  logic hold;
+
+  assign start_mark = advance && log_valid && log_slot.kind == SLOT_REF &&
+      (log_slot.clear || params_i[log_slot.pixel.epoch].modes[MODE_DRIFT]);
+  assign start_valid = start_pending_q && !start_tail_q;
+  assign hold = subtract_valid_q && subtract_first && start_pending_q;
+
+  // The whole pipeline holds when a finished pixel meets a full output register, and while a
+  // view's first bin waits for its drift start.
+  assign advance = !(subtract_valid_q && subtract_last && out_valid_q && !out_ready_i) && !hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pixel_open_q    <= 1'b0;
+      start_pending_q <= 1'b0;
+      start_tail_q    <= 1'b0;
+      start_clear_q   <= 1'b0;
+      start_copy_q    <= 1'b0;
+    end else begin
+      if (advance && log_bin) begin
+        pixel_open_q <= !log_last;
+      end
+      if (start_mark) begin
+        start_pending_q <= 1'b1;
+        start_tail_q    <= pixel_open_q;
+        start_clear_q   <= log_slot.clear;
+        start_copy_q    <= params_i[log_slot.pixel.epoch].modes[MODE_DRIFT];
+      end else begin
+        if (start_valid && start_ready) begin
+          start_pending_q <= 1'b0;
+        end
+        if (advance && subtract_valid_q && subtract_last) begin
+          start_tail_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // OFFSET SUBTRACT AND CLAMPS
+  logic                                               drift;
+  logic        [         BINS-1:0][DRIFT_VALUE_W-1:0] drift_offset;
+  logic signed [DRIFT_VALUE_W-1:0]                    offset;
+  logic signed [       LINE_W-1:0]                    line;
+  logic        [          X_W-1:0]                    x;
+
+  assign drift  = params_i[subtract_pixel_q.epoch].modes[MODE_DRIFT];
+  assign offset = drift ? drift_offset[subtract_bin_q] : '0;
+  assign line   = LINE_W'(subtract_level_q) - LINE_W'(offset);
+
+  always_comb begin
+    if (subtract_starved_q || (!line[LINE_W-1] && line[LINE_W-2:ROUND_SHIFT+X_W] != '0)) begin
+      x = X_FULL;
+    end else if (line[LINE_W-1]) begin
+      x = '0;
+    end else begin
+      x = line[ROUND_SHIFT+:X_W];
+    end
+  end
+
+  // DRIFT UPDATE
+  logic                            update_valid;
+  logic signed [DRIFT_VALUE_W-1:0] update_value;
+
+  assign update_valid = advance && subtract_valid_q && subtract_updating_q && drift &&
+      !subtract_starved_q;
+  assign update_value = DRIFT_VALUE_W'(subtract_level_q - $signed(LEVEL_W'(ROUND_HALF)));
+
+  pmd_air_drift #(
+      .CFG(CFG)
+  ) u_air_drift (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .update_valid_i(update_valid),
+      .update_bin_i  (subtract_bin_q),
+      .update_value_i(update_value),
+      .update_shift_i(params_i[subtract_pixel_q.epoch].drift_shift),
+      .start_valid_i (start_valid),
+      .start_clear_i (start_clear_q),
+      .start_copy_i  (start_copy_q),
+      .start_ready_o (start_ready),
+      .offset_o      (drift_offset),
+      .estimate_o    (drift_estimate_o)
+  );
+
+  assign drift_offset_o = drift_offset;
 
   // ASSEMBLY
   // Bins 0 to BINS-2 shift in from the top, and the last bin goes straight out.
@@ -402,7 +544,7 @@ module pmd_log_norm
   pixel_tag_t                     out_tag;
 
   always_ff @(posedge clk_i) begin
-    if (advance && log_bin && !log_last) begin
+    if (advance && subtract_valid_q && !subtract_last) begin
       assembly_q[BINS-2] <= x;
       for (int unsigned b = 0; b + 2 < BINS; b++) begin
         assembly_q[b] <= assembly_q[b+1];
@@ -413,27 +555,24 @@ module pmd_log_norm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       empty_seen_q <= 1'b0;
-    end else if (advance && log_bin) begin
-      empty_seen_q <= !log_last && (empty_seen_q || log_slot.empty);
+    end else if (advance && subtract_valid_q) begin
+      empty_seen_q <= !subtract_last && (empty_seen_q || subtract_empty_q);
     end
   end
 
   // A pad never takes STARVED.
   always_comb begin
-    out_tag = log_slot.pixel;
-    if ((empty_seen_q || log_slot.empty) && !log_slot.pixel.flags[FLAG_PADDED]) begin
+    out_tag = subtract_pixel_q;
+    if ((empty_seen_q || subtract_empty_q) && !subtract_pixel_q.flags[FLAG_PADDED]) begin
       out_tag.flags[FLAG_STARVED] = 1'b1;
     end
   end
 
   // OUTPUT REGISTER
-  logic        out_valid_q;
-  line_pixel_t out_data_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (advance && log_bin && log_last) begin
+    end else if (advance && subtract_valid_q && subtract_last) begin
       out_valid_q <= 1'b1;
     end else if (out_ready_i) begin
       out_valid_q <= 1'b0;
@@ -441,7 +580,7 @@ module pmd_log_norm
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && log_bin && log_last) begin
+    if (advance && subtract_valid_q && subtract_last) begin
       out_data_q.tag <= out_tag;
       out_data_q.x   <= {x, assembly_q};
     end
@@ -557,13 +696,25 @@ module pmd_log_norm
                    log_bin && log_slot.blank |-> log_slot.starved && !log_slot.empty)
   else $error("bin of a bad block not forced, or marked starved");
 
+  // DRIFT START
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_mark |-> !start_pending_q)
+  else $error("drift start of a view before the start of the view ahead");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> !start_tail_q)
+  else $error("first bin of a view held ahead of a bin of the pixel before");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_valid && !start_ready |=> start_valid)
+  else $error("drift start withdrawn before its handshake");
+
   // PROGRESS
   // A corrected pixel issues 2 * BINS + 2 slots around the return of up to BINS + 1 corner
-  // products, and its last bin leaves ten cycles after its last corner product is issued.
+  // products, and its last bin leaves eleven cycles after its last corner product is issued. The
+  // first bin of a view may wait two more cycles for its drift start.
   pmd_progress_check #(
-      .WAIT_BASE     (3 * BINS + 2),
+      .WAIT_BASE     (3 * BINS + 4),
       .WAIT_STALLS   (3),
-      .LATENCY_BASE  (10),
+      .LATENCY_BASE  (13),
       .LATENCY_STALLS(4)
   ) u_progress_check (
       .clk_i      (clk_i),

@@ -6,6 +6,7 @@ pmd_rate_corr.sv
 pmd_neighbour.sv
 pmd_log_table.sv
 pmd_log_unit.sv
+pmd_air_drift.sv
 pmd_log_norm.sv
 pmd_coef_store.sv
 pmd_table_copy_units.sv

@@ -29,6 +29,7 @@ rtl/pmd_rate_corr.sv
 rtl/pmd_neighbour.sv
 rtl/pmd_log_table.sv
 rtl/pmd_log_unit.sv
+rtl/pmd_air_drift.sv
 rtl/pmd_log_norm.sv
 rtl/pmd_coef_store.sv
 formal/table_copy/pmd_table_copy_units.sv
