@@ -214,10 +214,12 @@ module pmd_top
   assign header_row_modes = params[header_epoch].modes[MODE_CHARGE_SHARING] |
       params[header_epoch].modes[MODE_BINNING];
 
-  // drift fields sampled with a header
-  logic                       header_drift_clear;
-  logic [DRIFT_COLUMNS_W-1:0] header_drift_left;
-  logic [DRIFT_COLUMNS_W-1:0] header_drift_right;
+  // header drift fields, and the drift state that the registers read
+  logic                                             header_drift_clear;
+  logic [DRIFT_COLUMNS_W-1:0]                       header_drift_left;
+  logic [DRIFT_COLUMNS_W-1:0]                       header_drift_right;
+  logic [           BINS-1:0][   DRIFT_VALUE_W-1:0] drift_offset;
+  logic [           BINS-1:0][DRIFT_ESTIMATE_W-1:0] drift_estimate;
 
   assign header_drift_left  = params[header_epoch].drift_left;
   assign header_drift_right = params[header_epoch].drift_right;
@@ -348,7 +350,9 @@ module pmd_top
       .gains_i            (gains),
       .select_i           (select),
       .table_write_valid_i(table_write_valid),
-      .table_write_i      (table_write)
+      .table_write_i      (table_write),
+      .drift_offset_o     (drift_offset),
+      .drift_estimate_o   (drift_estimate)
   );
 
   // BAD-PIXEL REPLACER
@@ -629,8 +633,8 @@ module pmd_top
       .stat_flag_count_i (stat_flag_count),
       .stat_min_i        (stat_min),
       .stat_max_i        (stat_max),
-      .drift_offset_i    ('0),
-      .drift_estimate_i  ('0),
+      .drift_offset_i    (drift_offset),
+      .drift_estimate_i  (drift_estimate),
       .irq_o             (irq_o)
   );
 
@@ -913,6 +917,34 @@ module pmd_top
       table_write_valid && table_write.table_id == TABLE_COEF &&
       group_mask[active_epoch][table_write.addr[GROUP_W-1:0]] |->
       hold_request && !view_active && !in_flight);
+
+  // DRIFT CLEAR
+  // Each header's clear reaches the log unit on the first beat of its own view and on no other.
+  logic drift_clears_q[$];  // clear of each view whose first beat has not reached the log unit
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_clears_q.delete();
+    end else begin
+      if (header_accept) begin
+        drift_clears_q.push_back(header_drift_clear);
+      end
+      if (block_take && block_pixel.tag.view_first && drift_clears_q.size() != 0) begin
+        void'(drift_clears_q.pop_front());
+      end
+    end
+  end
+
+  drift_clear_first_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      block_valid && block_pixel.drift_clear |-> block_pixel.tag.view_first)
+  else $error("drift clear on beat %0d of a view", block_pixel.tag.index);
+
+  drift_clear_of_header :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      block_take && block_pixel.tag.view_first |->
+      drift_clears_q.size() != 0 && block_pixel.drift_clear == drift_clears_q[0])
+  else $error("view's first beat carries drift clear %0d", block_pixel.drift_clear);
 `endif
 
 endmodule
