@@ -286,6 +286,10 @@ class Bench:
                 _, number, flux = item
                 tdata = number if BINS < 4 else number | (flux << 32)
                 await self.send(1, tdata)
+                # the drift fields count only at the header, so they change at once after it
+                dut.header_drift_clear_i.value = self.rng.randrange(2)
+                dut.header_drift_left_i.value = self.rng.randrange(16)
+                dut.header_drift_right_i.value = self.rng.randrange(16)
                 self.model.header(number, flux, ppv, row, epoch, new_calibration, drift_clear,
                                   left, right)
             elif kind == "flux":
