@@ -106,13 +106,10 @@ module pmd_air_drift
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The bin range is a constant check when BINS is a power of two.
-  // verilator lint_off UNSIGNED
   a_update_bin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   update_valid_i |-> update_bin_i < BIN_W'(BINS))
+                   update_valid_i |-> int'(update_bin_i) < int'(BINS))
   else $error("drift update of bin %0d", update_bin_i);
-  // verilator lint_on UNSIGNED
 
   a_update_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

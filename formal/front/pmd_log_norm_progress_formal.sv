@@ -117,7 +117,7 @@ module pmd_log_norm_progress_formal
       .STALL_MAX     (STALL_MAX),
       .WAIT_BASE     (WAIT_BASE),
       .WAIT_STALLS   (WAIT_STALLS),
-      .LATENCY_BASE  (3),
+      .LATENCY_BASE  (4),
       .LATENCY_STALLS(4),
       .CHECKS        (CHECKS)
   ) u_progress (

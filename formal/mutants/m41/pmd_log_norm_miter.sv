@@ -142,6 +142,28 @@ module pmd_log_norm_miter
     `PMD_CORRESPOND(gold.air_copy_q == mutant.air_copy_q)
     `PMD_CORRESPOND(gold.norm_q[0] == mutant.norm_q[0])
     `PMD_CORRESPOND(gold.norm_q[1] == mutant.norm_q[1])
+    `PMD_CORRESPOND(gold.subtract_valid_q == mutant.subtract_valid_q)
+    `PMD_CORRESPOND(gold.subtract_bin_q == mutant.subtract_bin_q)
+    `PMD_CORRESPOND(gold.subtract_starved_q == mutant.subtract_starved_q)
+    `PMD_CORRESPOND(gold.subtract_empty_q == mutant.subtract_empty_q)
+    `PMD_CORRESPOND(gold.subtract_updating_q == mutant.subtract_updating_q)
+    `PMD_CORRESPOND(gold.subtract_pixel_q == mutant.subtract_pixel_q)
+    `PMD_CORRESPOND(!gold.subtract_valid_q || gold.subtract_starved_q ||
+                    gold.subtract_level_q == mutant.subtract_level_q)
+    `PMD_CORRESPOND(gold.pixel_open_q == mutant.pixel_open_q)
+    `PMD_CORRESPOND(gold.start_pending_q == mutant.start_pending_q)
+    `PMD_CORRESPOND(gold.start_tail_q == mutant.start_tail_q)
+    `PMD_CORRESPOND(gold.start_clear_q == mutant.start_clear_q)
+    `PMD_CORRESPOND(gold.start_copy_q == mutant.start_copy_q)
+    `PMD_CORRESPOND(gold.u_air_drift.estimate_q == mutant.u_air_drift.estimate_q)
+    `PMD_CORRESPOND(gold.u_air_drift.offset_q == mutant.u_air_drift.offset_q)
+    `PMD_CORRESPOND(gold.u_air_drift.apply_q == mutant.u_air_drift.apply_q)
+    `PMD_CORRESPOND(!gold.u_air_drift.apply_q ||
+                    gold.u_air_drift.apply_bin_q == mutant.u_air_drift.apply_bin_q)
+    `PMD_CORRESPOND(!gold.u_air_drift.apply_q ||
+                    gold.u_air_drift.apply_shift_q == mutant.u_air_drift.apply_shift_q)
+    `PMD_CORRESPOND(!gold.u_air_drift.apply_q ||
+                    gold.u_air_drift.difference_q == mutant.u_air_drift.difference_q)
     `PMD_CORRESPOND(gold.assembly_q == mutant.assembly_q)
     `PMD_CORRESPOND(gold.empty_seen_q == mutant.empty_seen_q)
     `PMD_CORRESPOND(gold.out_valid_q == mutant.out_valid_q)
