@@ -57,11 +57,13 @@ module pmd_binning
 
   // block issued into the sum stage
   typedef struct packed {
-    partial_t         lower;      // members of the odd row
-    logic             upper;      // even row from the row RAM, no member otherwise
+    partial_t         lower;       // members of the odd row
+    logic             upper;       // even row from the row RAM, no member otherwise
     logic [PIX_W-1:0] index;
     logic             row_end;
     logic             view_last;
+    logic             last_held;   // leaves the view's last pixel counted
+    logic             last_taken;  // absorbs the view's last pixel
   } issue_t;
 
   typedef struct packed {
@@ -170,6 +172,7 @@ module pmd_binning
   logic   [  PIX_W-1:0] block_index_q;  // index of the next block of the view
   logic   [ PAIR_W-1:0] flush_pair_q;
   logic   [ PAIR_W-1:0] flush_upper_last_q;  // last block column with an even row in the RAM
+  logic                 flush_owed_q;  // blocks past the view follow the last pixel's block
   logic                 slot_free;
   logic                 flush_issue;
   logic                 flush_upper;
@@ -188,14 +191,20 @@ module pmd_binning
   assign input_issue = handshake && in_block;
   assign issue = flush_issue || input_issue;
 
+  // A view whose last row ends before its last block owes blocks made only of positions past
+  // it. Its last pixel is then absorbed by the view's last block instead of the block that
+  // holds it, so that the epoch keeps a count in flight until that block leaves, however short
+  // the path after the unit.
   always_comb begin
     issue_d       = '0;
     issue_d.index = block_index_q;
     if (state_q == STATE_FLUSH) begin
-      issue_d.lower     = partial_empty();
-      issue_d.upper     = flush_upper;
-      issue_d.row_end   = flush_end;
-      issue_d.view_last = flush_end;
+      issue_d.lower      = partial_empty();
+      issue_d.upper      = flush_upper;
+      issue_d.row_end    = flush_end;
+      issue_d.view_last  = flush_end;
+      issue_d.last_held  = flush_owed_q && flush_pair_q == flush_upper_last_q;
+      issue_d.last_taken = flush_owed_q && flush_end;
     end else begin
       issue_d.lower     = in_partial;
       issue_d.upper     = 1'b1;
@@ -221,6 +230,7 @@ module pmd_binning
       block_index_q      <= '0;
       flush_pair_q       <= '0;
       flush_upper_last_q <= '0;
+      flush_owed_q       <= 1'b0;
     end else begin
       if (handshake && in_binned) begin
         if (in_data_i.tag.row_end) begin
@@ -241,6 +251,7 @@ module pmd_binning
           state_q            <= STATE_FLUSH;
           flush_pair_q       <= in_row_odd ? in_pair + 1'b1 : '0;
           flush_upper_last_q <= in_row_odd ? in_pair_last : in_pair;
+          flush_owed_q       <= !in_row_odd && in_pair != in_pair_last;
         end
       end
 
@@ -325,10 +336,16 @@ module pmd_binning
   assign block_padded  = upper.padded && issue_q.lower.padded;
   assign block_starved = (block_good != '0) ? (upper.starved & issue_q.lower.starved) : '0;
 
+  // in-flight change
+  logic signed [FLIGHT_DELTA_W-1:0] sum_delta;
+
+  assign sum_delta = FLIGHT_DELTA_W'(1) + FLIGHT_DELTA_W'(issue_q.last_held) -
+      FLIGHT_DELTA_W'(block_entered);
+
   always_comb begin
     sum_beat                      = '0;
     sum_beat.merge                = 1'b1;
-    sum_beat.delta                = FLIGHT_DELTA_W'(1) - FLIGHT_DELTA_W'(block_entered);
+    sum_beat.delta                = sum_delta;
     sum_beat.pixel.tag.index      = issue_q.index;
     sum_beat.pixel.tag.row_end    = issue_q.row_end;
     sum_beat.pixel.tag.view_first = issue_q.index == '0;
@@ -360,7 +377,7 @@ module pmd_binning
   always_comb begin
     past_beat                              = '0;
     past_beat.merge                        = 1'b1;
-    past_beat.delta                        = FLIGHT_DELTA_W'(1);
+    past_beat.delta                        = FLIGHT_DELTA_W'(!issue_q.last_taken);
     past_beat.pixel.tag.index              = issue_q.index;
     past_beat.pixel.tag.row_end            = issue_q.row_end;
     past_beat.pixel.tag.view_first         = issue_q.index == '0;
@@ -772,7 +789,7 @@ module pmd_binning
   typedef struct packed {
     window_pixel_t pixel;      // as it entered, for an unbinned pixel
     int unsigned   index;
-    int unsigned   members;    // block members that are pixels of the view
+    int unsigned   members;    // pixels of the view that the block absorbs
     int unsigned   taken;      // pixels of the epoch taken up to the view's last pixel
     int unsigned   cycle;      // cycle in which the beat became due
     logic          epoch;
@@ -797,29 +814,30 @@ module pmd_binning
     return result;
   endfunction
 
-  logic        due_open_q;  // a view has entered and its last pixel has not
-  logic        due_epoch_q;
-  logic        due_binned_q;
+  logic due_open_q;  // a view has entered and its last pixel has not
+  logic due_epoch_q;
+  logic due_binned_q;
   int unsigned due_width_q;
   int unsigned due_column_q;
   int unsigned due_row_q;
   int unsigned due_pixel_q;  // position of the next pixel in the frame
-  logic        due_epoch;
-  logic        due_binned;
+  logic due_epoch;
+  logic due_binned;
   int unsigned due_width;
   int unsigned due_pairs;  // BW
   int unsigned due_column;
   int unsigned due_row;
   int unsigned due_pixel;
-  logic        due_row_end;
+  logic due_row_end;
   int unsigned due_block_first;  // block columns that the pixel makes due
   int unsigned due_block_end;
+  logic due_owed;  // the view's last block has no member that is a pixel of the view
   int unsigned cycle_q;
   int unsigned due_count_q;  // beats due since reset
   int unsigned left_count_q;  // beats left since reset
-  due_beat_t   due_ring_q                                                   [DUE_RING];
-  due_beat_t   due_head;
-  logic        due_waiting;
+  due_beat_t due_ring_q[DUE_RING];
+  due_beat_t due_head;
+  logic due_waiting;
 
   assign due_epoch = due_open_q ? due_epoch_q : in_data_i.tag.epoch;
   assign due_binned  = due_open_q ? due_binned_q :
@@ -830,8 +848,24 @@ module pmd_binning
   assign due_row = due_open_q ? due_row_q : 0;
   assign due_pixel = due_open_q ? due_pixel_q : 0;
   assign due_row_end = in_data_i.tag.view_last || due_column + 1 == due_width;
+  assign due_owed = in_data_i.tag.view_last && block_members(
+      due_width, due_row / 2, due_pairs - 1, due_pixel + 1
+  ) == 0;
   assign due_head = due_ring_q[left_count_q%DUE_RING];
   assign due_waiting = due_count_q != left_count_q;
+
+  // The last pixel of a view that owes blocks past its end is absorbed by the view's last block.
+  function automatic int unsigned block_absorbed(int unsigned block_column);
+    int unsigned result;
+    result = block_members(due_width, due_row / 2, block_column, due_pixel + 1);
+    if (due_owed && block_column == due_column / 2) begin
+      result--;
+    end
+    if (due_owed && block_column + 1 == due_pairs) begin
+      result++;
+    end
+    return result;
+  endfunction
 
   always_comb begin
     due_block_first = 0;
@@ -854,6 +888,7 @@ module pmd_binning
   int flight_low;
   int flight_end;  // count of the head beat's epoch after this cycle
   int flight_later;  // pixels of that epoch taken after its view's last pixel
+  int unsigned owed_q[2];  // binned views with every pixel taken and their last block inside
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -880,6 +915,7 @@ module pmd_binning
       for (int unsigned e = 0; e < 2; e++) begin
         taken_q[e]  <= 0;
         flight_q[e] <= 0;
+        owed_q[e]   <= 0;
       end
     end else begin
       if (handshake) begin
@@ -908,7 +944,7 @@ module pmd_binning
             due_ring_q[(due_count_q+c-due_block_first)%DUE_RING] <= '{
                 pixel: '0,
                 index: due_row / 2 * due_pairs + c,
-                members: block_members(due_width, due_row / 2, c, due_pixel + 1),
+                members: block_absorbed(c),
                 taken: taken[due_epoch],
                 cycle: cycle_q,
                 epoch: due_epoch,
@@ -926,6 +962,11 @@ module pmd_binning
       end
       taken_q  <= taken;
       flight_q <= flight;
+      for (int unsigned e = 0; e < 2; e++) begin
+        owed_q[e] <= owed_q[e] +
+            ((handshake && due_binned && in_data_i.tag.view_last && due_epoch == 1'(e)) ? 1 : 0) -
+            ((merge_valid_o && out_data_o.tag.view_last && merge_epoch_o == 1'(e)) ? 1 : 0);
+      end
     end
   end
 
@@ -1005,6 +1046,21 @@ module pmd_binning
   flight_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flight_low >= 0)
   else $error("in-flight counts %0d and %0d", flight_q[0], flight_q[1]);
+
+  // Every binned view whose last pixel is inside keeps at least one pixel counted until its last
+  // block leaves, from the unit's structure alone.
+  for (genvar e = 0; e < 2; e++) begin : g_owed
+    owed_views_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q[e] >= int'(owed_q[e]))
+    else $error("epoch %0d in flight %0d with %0d views owing blocks", e, flight_q[e], owed_q[e]);
+  end
+
+  last_held_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && (issue_d.last_held || issue_d.last_taken) |->
+      state_q == STATE_FLUSH && issue_d.upper == issue_d.last_held &&
+      !(issue_d.last_held && issue_d.last_taken))
+  else $error("block %0d holds or takes the view's last pixel out of place", issue_d.index);
 
   // When a view's last beat leaves, only the pixels of its epoch taken after its last pixel are
   // still counted.

@@ -801,13 +801,18 @@ module pmd_top
     assert property (@(posedge clk_i) disable iff (!rst_n) front_q >= 0 && held_q >= 0 && back_q >= 0)
     else $error("epoch %0d in-flight part below zero", e);
 
-    // Blocks still to form after the view's last pixel carry no count of their own, so the
+    // Blocks still to form after the view's last pixel may carry no count of their own, so the
     // count must not reach zero before they leave, or a table copy that they read could be
-    // rewritten.
+    // rewritten. Each such view keeps a pixel counted inside the binning unit until its last
+    // block leaves it, which needs no latency of the stages after the unit.
     owed_blocks_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_n)
         owed_q >= 0 && (owed_q != 0 -> u_view_seq.in_flight_q[e] != '0))
     else $error("epoch %0d owes blocks with nothing in flight", e);
+
+    owed_views_held :
+    assert property (@(posedge clk_i) disable iff (!rst_n) held_q >= owed_q)
+    else $error("epoch %0d holds %0d pixels for %0d views owing blocks", e, held_q, owed_q);
   end
 
   // The beats of each view leaving the binning unit absorb exactly the pixels that the view

@@ -66,7 +66,7 @@ module pmd_view_seq
   // SIZES
   localparam int unsigned MATERIALS = CFG.MATERIALS;
   localparam int unsigned GROUPS = CFG.GROUPS;
-  // One view counts at most its PIXELS_MAX pixels and the ROW_MAX / 2 blocks formed past its
+  // One view counts at most its PIXELS_MAX pixels and the ROW_MAX / 2 - 1 blocks formed past its
   // end. The spare bit covers the views behind it, which the pipeline depth keeps far smaller.
   localparam int unsigned FLIGHT_W = $clog2(CFG.PIXELS_MAX + CFG.ROW_MAX) + 1;
   localparam int unsigned STEP_W = FLIGHT_DELTA_W + 1;  // one cycle's change, +2 to -4
@@ -263,9 +263,10 @@ module pmd_view_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flight_next[0] <= FLIGHT_MAX && flight_next[1] <= FLIGHT_MAX);
 
-  // The members of a block are in flight when it is formed, and a block past the view follows
-  // an earlier beat of its view that is still in flight. A merge that lifted a drained epoch
-  // would let a list start under a block of that epoch.
+  // The pixels that a block absorbs are in flight when it is formed. A block formed only from
+  // positions past the view absorbs none and finds the view's last pixel still counted, because
+  // only the view's last block absorbs it. A merge that lifted a drained epoch would let a list
+  // start under a block of that epoch.
   a_merge_members_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pixel_merge_i |-> in_flight_q[pixel_merge_epoch_i] != '0 && merge_after >= 1);

@@ -94,6 +94,8 @@ module tb_binning;
     int unsigned          height;
     int unsigned          block_width;
     int unsigned          block_height;
+    logic                 owed;
+    int unsigned          holder;
     logic                 epoch;
     logic                 wide;
     logic                 correct;
@@ -177,11 +179,18 @@ module tb_binning;
     height = (pixels + width - 1) / width;
     block_width = (width + 1) / 2;
     block_height = (height + 1) / 2;
+
+    // A last row that ends before the last block leaves blocks with no pixel of the view, and the
+    // view's last block then absorbs the last pixel in place of the block that holds it.
+    owed = 2 * (block_height - 1) * width + 2 * (block_width - 1) >= pixels;
+    holder = (pixels - 1) / width / 2 * block_width + (pixels - 1) % width / 2;
+
     for (int unsigned r = 0; r < block_height; r++) begin
       for (int unsigned c = 0; c < block_width; c++) begin
         beat_t                  beat;
         int unsigned            good;
         int unsigned            entered;
+        int unsigned            absorbed;
         logic                   padded;
         logic                   saturated;
         logic        [BINS-1:0] starved;
@@ -229,9 +238,17 @@ module tb_binning;
             end
           end
         end
+        absorbed = entered;
+        if (owed && k == holder) begin
+          absorbed--;
+        end
+        if (owed && k == block_width * block_height - 1) begin
+          absorbed++;
+        end
+
         beat                      = '0;
         beat.merge                = 1'b1;
-        beat.delta                = FLIGHT_DELTA_W'(1 - int'(entered));
+        beat.delta                = FLIGHT_DELTA_W'(1 - int'(absorbed));
         beat.pixel.tag.index      = PIX_W'(k);
         beat.pixel.tag.row_end    = c == block_width - 1;
         beat.pixel.tag.view_first = k == 0;

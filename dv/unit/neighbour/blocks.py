@@ -30,6 +30,21 @@ def pack(values, width):
     return sum((v & mask) << (width * b) for b, v in enumerate(values))
 
 
+def absorbed(k, row_pixels, ppv):
+    """Pixels of the view that block k takes out of the in-flight count. When the view's last
+    block has no pixel of the view, it takes the last pixel from the block that holds it."""
+    _, _, block_width, block_height = frame(row_pixels, ppv)
+    last = block_width * block_height - 1
+    count = sum(1 for p in block_positions(k, row_pixels, ppv) if p < ppv)
+    if all(p >= ppv for p in block_positions(last, row_pixels, ppv)):
+        row, column = divmod(ppv - 1, row_pixels)
+        if k == row // 2 * block_width + column // 2:
+            count -= 1
+        if k == last:
+            count += 1
+    return count
+
+
 def block(k, row_pixels, pixels, bad, diffs, bins):
     """Output fields of block k of a binned view, tag.seq, epoch and flux aside, with the merge
     delta, the coverage causes and the first, last and latest members as pixel indices.
@@ -95,7 +110,7 @@ def block(k, row_pixels, pixels, bad, diffs, bins):
         "row_pixels": 0,
         "binned": 1,
     }
-    return {"out": out, "delta": 1 - len(inside), "causes": causes, "n": n,
+    return {"out": out, "delta": 1 - absorbed(k, row_pixels, ppv), "causes": causes, "n": n,
             "first": inside[0] if inside else ppv - 1, "last": inside[-1] if inside else ppv - 1,
             "inside": inside, "past": len(inside) < len(positions)}
 

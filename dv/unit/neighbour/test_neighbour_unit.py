@@ -1004,7 +1004,7 @@ async def block_reference_scripted(dut):
     diffs = [([0, 0], [0, 0])] * 7
     entries = blocks.view_blocks(3, pixels, [0] * 7, diffs, 2)
     shape = [(e["inside"], e["n"], e["out"]["flags"], e["delta"]) for e in entries]
-    assert shape == [([0, 1, 3, 4], 4, 0, -3), ([2, 5], 2, 4, -1), ([6], 1, 4, 0), ([], 0, 0x20, 1)], \
+    assert shape == [([0, 1, 3, 4], 4, 0, -3), ([2, 5], 2, 4, -1), ([6], 1, 4, 1), ([], 0, 0x20, 0)], \
         shape
     assert [e["out"]["row_end"] for e in entries] == [0, 1, 0, 1]
     assert [e["out"]["bad"] for e in entries] == [0, 0, 0, 0]
