@@ -427,6 +427,73 @@ def test_one_row_one_column_and_one_pixel_views(ppv, row, blocks, good):
         REPLACED if n else PADDED for n in good]
 
 
+# IN-FLIGHT ACCOUNTING
+def members_inside(k, ppv, row):
+    width = -(-row // 2)
+    block_row, block_column = divmod(k, width)
+    return [(2 * block_row + i) * row + 2 * block_column + j for i in (0, 1) for j in (0, 1)
+            if 2 * block_column + j < row and (2 * block_row + i) * row + 2 * block_column + j < ppv]
+
+
+@pytest.mark.parametrize("ppv, row, absorbed", [
+    (7, 3, [4, 2, 0, 1]),
+    (1, 4, [0, 1]),
+    (9, 4, [4, 4, 0, 1]),
+    (5, 4, [3, 2]),
+    (6, 4, [4, 2]),
+    (8, 4, [4, 4]),
+    (6, 3, [4, 2]),
+    (5, 1, [2, 2, 1]),
+])
+def test_last_pixel_absorbed_by_last_block(ppv, row, absorbed):
+    bench = Bench()
+    beats = bench.view(random_counts(np.random.default_rng(ppv * row), CFG, ppv), ppv, row)
+    assert [b.info["absorbed"] for b in beats[:-1]] == absorbed
+    assert sum(absorbed) == ppv and absorbed[-1] >= 1
+
+
+def test_every_view_keeps_a_pixel_until_its_last_block():
+    """Every shape up to rows of 16: the blocks absorb exactly the view's pixels, each at most
+    its members inside the view plus one, and the last block at least one. Where no block lacks
+    a pixel of the view, each block absorbs exactly its own."""
+    for row in range(1, 17):
+        for ppv in range(1, 4 * row + 1):
+            columns = -(-row // 2)
+            blocks = columns * -(-(-(-ppv // row)) // 2)
+            own = [len(members_inside(k, ppv, row)) for k in range(blocks)]
+            absorbed = [arith.block_absorbed(k, ppv, row) for k in range(blocks)]
+            assert sum(absorbed) == ppv, (ppv, row)
+            assert absorbed[-1] >= 1, (ppv, row)
+            assert all(0 <= a <= 4 and a <= n + 1 for a, n in zip(absorbed, own)), (ppv, row)
+            if min(own) > 0:
+                assert absorbed == own, (ppv, row)
+            else:
+                assert own[-1] == 0 and sum(a != n for a, n in zip(absorbed, own)) == 2
+
+
+def test_blocks_past_a_view_of_row_max_keep_it_in_flight():
+    """ROW_PIXELS = ROW_MAX and one pixel in the last even row: ROW_MAX / 2 - 1 blocks past the
+    view, and the model stays in flight until the last of them is reported."""
+    row = CFG.ROW_MAX
+    ppv = 2 * row + 1
+    bench = Bench()
+    model = bench.model
+    rng = np.random.default_rng(5)
+    bench.header(ppv, row)
+    for pixel in random_counts(rng, CFG, ppv):
+        model.stream_beat(sum(int(c) << (16 * b) for b, c in enumerate(pixel)), 0)
+    beats = [b for b in model.expected if not b.tlast]
+    columns = row // 2
+    assert len(beats) == 2 * columns
+    assert [b.info["absorbed"] for b in beats[columns:]] == [0] * (columns - 1) + [1]
+    assert [b.info["kind"] for b in beats[columns:]] == ["pixel"] + ["pad"] * (columns - 1)
+    for beat in beats[:-1]:
+        model.check_output(beat.tdata, beat.tlast)
+        assert model.in_flight and reg(model, STATUS) >> 3 & 1
+    model.check_output(beats[-1].tdata, beats[-1].tlast)
+    assert not model.in_flight and not model.errors
+
+
 def test_l5_long_view_with_padded_blocks():
     cfg = Config()
     bench = Bench(cfg, bad=(5, 700, 2000))

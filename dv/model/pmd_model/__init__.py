@@ -76,8 +76,9 @@ yields one beat a 2x2 block, in block order.  Block k is predicted once its last
 that is a pixel of the view has been reported (with charge sharing, once the windows of
 its members are complete), and the last pixel or pad of the view forms every block left.
 The ``index`` of a block beat's info is the block index, ``binned`` is set, ``good`` holds
-its number of good members and ``log_input`` its t per bin.  Physical pixels not yet
-formed into a block count as in flight.  :func:`pmd_cal.block_calibration` makes the
+its number of good members, ``log_input`` its t per bin and ``absorbed`` the pixels that
+it takes out of the in-flight count.  Physical pixels not yet absorbed by a formed block
+count as in flight.  :func:`pmd_cal.block_calibration` makes the
 block-indexed AIR and MAP tables.
 
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in

@@ -214,6 +214,24 @@ def block_members(k, ppv, row_pixels):
     return members
 
 
+def block_absorbed(k, ppv, row_pixels):
+    """Pixels of the view that block k takes out of the in-flight count when it is formed.
+
+    A block absorbs its members that are pixels of the view, except that when the view's last
+    block has none (its last row ends early), the last block absorbs the view's last pixel in
+    place of the block that holds it.
+    """
+    _, _, block_columns, block_rows = block_geometry(ppv, row_pixels)
+    last = block_columns * block_rows - 1
+    count = sum(1 for p in block_members(k, ppv, row_pixels) if p < ppv)
+    if min(block_members(last, ppv, row_pixels)) >= ppv:
+        if k == block_of(ppv - 1, row_pixels):
+            count -= 1
+        if k == last:
+            count += 1
+    return count
+
+
 def block_of(p, row_pixels):
     """Block index of physical position p."""
     block_columns = -(-row_pixels // 2)

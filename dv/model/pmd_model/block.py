@@ -100,6 +100,7 @@ class _Pixel:
     left: list = None
     good: int = None  # good members of a block, None for a pixel
     log_input: list = None  # t of a block
+    absorbed: int = None  # pixels of the view that a block takes out of the in-flight count
 
 
 @dataclass
@@ -126,7 +127,7 @@ class _View:
     usable: list = None  # per index: neither bad nor a pad
     held: deque = None  # indices accepted and not yet released by the neighbour window
     blocks_formed: int = 0
-    members_formed: int = 0  # pixels of the view taken into formed blocks
+    members_formed: int = 0  # pixels of the view absorbed by formed blocks
 
     @property
     def active(self):
@@ -737,9 +738,12 @@ class Model:
         params = view.record.params
         bad = self.tables.bad[view.record.select[BAD]]
         members = []
+        absorbed = arith.block_absorbed(k, view.ppv, view.row_pixels)
+        view.members_formed += absorbed
+        if k == view.out_count - 1 and view.members_formed != view.accepted:
+            self._error(f"view {view.number}: its blocks absorb {view.members_formed} of "
+                        f"{view.accepted} pixels")
         for p in arith.block_members(k, view.ppv, view.row_pixels):
-            if p < view.ppv:
-                view.members_formed += 1
             if p >= view.ppv or view.rate[p] is None:
                 members.append(arith.BlockMember(arith.MEMBER_PADDED))
                 continue
@@ -758,7 +762,8 @@ class Model:
         block = arith.bin_block(members, air, view.norm, *gains)
         row_end = k % view.out_row == view.out_row - 1
         return _Pixel(index=k, padded=block.padded, bad=block.bad, row_end=row_end, x=block.x,
-                      flags=block.flags, good=block.good, log_input=block.log_input)
+                      flags=block.flags, good=block.good, log_input=block.log_input,
+                      absorbed=absorbed)
 
     def _badpix(self, view, pixel):
         if pixel.padded:
@@ -791,7 +796,8 @@ class Model:
         if pixel.padded:
             self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
                                {"kind": "pad", "view": view.number, "index": pixel.index,
-                                "epoch": view.epoch, "binned": view.binning}))
+                                "epoch": view.epoch, "binned": view.binning,
+                                "absorbed": pixel.absorbed}))
             return
         params = view.record.params
         flags = pixel.flags
@@ -814,7 +820,7 @@ class Model:
                             "results": results, "materials": materials, "flags": flags,
                             "out_shift": params.out_shift, "epoch": view.epoch,
                             "binned": view.binning, "good": pixel.good,
-                            "log_input": pixel.log_input}))
+                            "log_input": pixel.log_input, "absorbed": pixel.absorbed}))
 
     # OUTPUT STREAM
     def _emit(self, beat):
