@@ -3,6 +3,7 @@ import os
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import calibration as cal
 from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
@@ -16,10 +17,11 @@ from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, refus
                              spread_counts, start_pending_list)
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS,
-                    LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
+                    LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
                     PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_neighbour import check_mode_accuracy, record_predictions, wait_until
 from test_pileup import PileupSetup, PileupSoak
+from test_protocol import wait_list_read
 from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
                          quiet_after_reset)
 from test_resets import report as report_resets
@@ -366,6 +368,112 @@ async def test_mode_toggle_backpressure(dut):
                     earlier - left)
         assert earlier - left >= 4, f"only {earlier - left} earlier beats in flight at the " \
             f"header of view {name}"
+
+
+# BLOCKS PAST THE VIEW AND A HELD LIST
+async def watch_merges(tb, merges, counts, epoch):
+    """Record the merge delta of every block leaving the binning unit. Once counts[1] is set,
+    the next pixel handed on by the ingress opens a window, and counts[0] takes the lowest
+    in-flight count of the epoch at each later edge until counts[1] is cleared."""
+    dut = tb.dut
+    binning = dut.u_binning
+    sequencer = dut.u_view_seq
+    width = len(sequencer.in_flight_q) // 2
+    open_window = False
+    while True:
+        await RisingEdge(dut.clk_i)
+        if open_window and counts[1]:
+            count = int(sequencer.in_flight_q.value) >> (width * epoch[0]) & ((1 << width) - 1)
+            counts[0] = min(counts[0], count)
+        open_window = counts[1] and (open_window or bool(int(sequencer.pixel_in_i.value)))
+        if int(binning.merge_valid_o.value):
+            merges.append(binning.merge_delta_o.value.to_signed())
+
+
+async def owed_blocks_drain(dut, seed, header_behind):
+    """View A has ROW_PIXELS = ROW_MAX and one pixel in its last even row, so that ROW_MAX / 2 - 1
+    of its blocks lie past the view, at degree 1 with one group and no output stall. A list of
+    AIR and MAP ends while A's last pixel is withheld, and a second list is STARTed while its
+    commit is pending. The pixel is then sent, with view B's header right behind it if asked.
+    The first list commits between A and B, and the second must not read its descriptor before
+    A's last block has left the output. The merge delta of every block must be the model's, and
+    the count of A's epoch must stay above zero until A's last block has left the binning unit."""
+    config = build_config(dut)
+    row = config.ROW_MAX
+    ppv = 2 * row + 1
+    tb, physical, tables, views = await binning_bench(dut, seed, ppv=ppv, row=row, degree=1,
+                                                      groups=1, timeout=20_000)
+    predicted = record_predictions(tb)
+    merges = []
+    lowest = [1 << 30, False]
+    epoch = [0]
+    cocotb.start_soon(watch_merges(tb, merges, lowest, epoch))
+    tb.set_backpressure(0)
+    blocks = block_count(ppv, row)
+    views.send(views.phantom(ppv), ppv, row, True)
+    await tb.drain()
+
+    # view A without its last pixel, and the first list pending behind it
+    params = mode_params(tables, MODE_BINNING)
+    first, second = layout_list(shifted(tables, 120)), layout_list(shifted(tables, -120))
+    pixels = views.phantom(ppv)
+    before = len(tb.pixel_cycles)
+    last_merge = len(merges) + blocks
+    views.send(pixels[:-1], ppv, row, True, new_calibration=False)
+    views.sent[-1].sent = ppv
+    await tb.wait_input_sent()
+    epoch[0] = int(dut.u_view_seq.epoch_q.value)
+    await start_pending_list(tb, first, params)
+    base = tb.place_list(second)
+    start = tb.cycle
+    commits = await tb.start_list(second, params, base=base)
+    status = await tb.read(LOAD_STATUS, check=False)
+    if status & (LOAD_BUSY | LOAD_PENDING) != LOAD_BUSY | LOAD_PENDING:
+        raise TestbenchError(f"LOAD_STATUS 0x{status:08x}: the second START is not held")
+
+    # the last pixel, then B at once or nothing
+    lowest[1] = True
+    tb.send_beat(tb.pixel_word(pixels[-1]), 0)
+    if header_behind:
+        views.send(views.phantom(ppv), ppv, row, True, new_calibration=True)
+    await wait_until(tb, lambda: len(merges) >= last_merge, "the last block of view A",
+                     limit=20_000)
+    lowest[1] = False
+    read = await wait_list_read(tb, base, start, limit=40_000)
+    drain = tb.pixel_cycles[before + blocks - 1]
+    tb.log.info("view A: lowest in-flight count of epoch %d %d from its last pixel to its last "
+                "block, last block out at %d, second list read at %d (%+d)", epoch[0],
+                lowest[0], drain, read, read - drain)
+    assert lowest[0] < 1 << 30, "no in-flight count sampled in the window"
+    assert lowest[0] >= 1, f"epoch {epoch[0]} drained while view A owed blocks"
+    assert read > drain, f"second list read at {read}, before view A drained at {drain}"
+    await tb.wait_commit(commits, limit=120_000)
+    await tb.wait_list_end(limit=20_000)
+
+    # a view of the second list's tables
+    await tb.write(VIEW_CLOSE_TIMEOUT, 500)
+    tb.view_timeout = 500
+    views.send(views.phantom(ppv), ppv, row, True, new_calibration=True)
+    await tb.finish()
+    await check_idle(tb)
+    views.assert_good(bad_set(physical))
+
+    expected = [1 - info["absorbed"] for info in predicted
+                if info["kind"] in ("pixel", "pad") and info.get("binned")]
+    tb.log.info("%d blocks merged, %d predicted, A's last %d: %s", len(merges), len(expected),
+                row // 2, merges[last_merge - row // 2:last_merge])
+    assert merges == expected, "merge deltas differ from the model's, first at block " \
+        f"{next(k for k, (a, b) in enumerate(zip(merges + [None], expected + [None])) if a != b)}"
+
+
+@cocotb.test()
+async def test_owed_drain(dut):
+    await owed_blocks_drain(dut, 914, header_behind=False)
+
+
+@cocotb.test()
+async def test_owed_drain_header(dut):
+    await owed_blocks_drain(dut, 915, header_behind=True)
 
 
 # ROW_WIDE

@@ -16,3 +16,6 @@ $(eval $(call top_test,soak.binning,default,test_binning,test_soak_default,))
 $(eval $(call top_test,soak.binning.bins2,bins2,test_binning,test_soak_bins2,))
 $(eval $(call top_test,soak.binning.bins6,bins6,test_binning,test_soak_bins6,))
 $(eval $(call top_test,soak.binning.lanes16,lanes16,test_binning,test_soak_lanes16,))
+
+# A list held while a view with blocks past its end drains, alone and with the next header behind
+$(foreach test,owed_drain owed_drain_header,$(eval $(call top_test,binning.$(test),default,test_binning,test_$(test),)))
