@@ -730,10 +730,16 @@ good and may be a candidate. The BAD table is read by the physical index p
 of each member. Statistics and PIXEL_COUNT count the block beats.
 
 In-flight accounting follows the blocks. When a block is formed, its
-epoch's in-flight count changes by 1 minus the number of its members that
-are pixels of the view, so a block formed only from positions past the
-view adds one, and every count returns to zero once the view's last beat
-has left.
+epoch's in-flight count changes by 1 minus the number of pixels that it
+absorbs. A block absorbs its members that are pixels of the view, with one
+exception. When the view's last block has no such member, the view owes
+blocks formed only from positions past it (up to ROW_MAX / 2 - 1 of them),
+and its last pixel is absorbed by the last block instead of the block that
+holds it. The epoch then keeps at least one count from the view's last
+pixel until its last block is formed, whatever the latency of the stages
+after the block formation, and a list that waits for the epoch to drain
+also waits for those blocks. Every count returns to zero once the view's
+last beat has left.
 
 Worked example, BINS 2, W = 3, PPV = 7 (frame of three rows, the last one
 holding pixel 6 and two positions past the view), no charge sharing and no
@@ -752,7 +758,9 @@ block  members (p)          good members      n    flags
 
 Block 1 has S[2] = 726,817 added to the log of its sums and block 2 has
 S[1] = 1,453,635. Block 3 is a pad beat. The view yields four beats and a
-trailer whose received count is 7.
+trailer whose received count is 7. Block 3 has no pixel of the view, so it
+absorbs pixel 6, and the in-flight count changes by -3, -1, +1 and 0 as
+the four blocks are formed.
 
 Logarithm
 ~~~~~~~~~
@@ -1429,8 +1437,8 @@ of the view, pads included, carries that epoch and reads every table with its
 epoch's selects and parameters. Pads read tables like real pixels and their
 results are discarded. A pixel is in flight from its handoff by the ingress to
 the handshake of its output beat. With binning, a pixel stops being in flight
-when its block is formed, and the block is in flight from then until its
-output beat (see 2x2 binning). Each epoch has an in-flight counter.
+when the block that absorbs it is formed, and the block is in flight from then
+until its output beat (see 2x2 binning). Each epoch has an in-flight counter.
 
 A list runs as follows:
 
