@@ -462,7 +462,7 @@ async def owed_blocks_drain(dut, seed, header_behind):
                 if info["kind"] in ("pixel", "pad") and info.get("binned")]
     tb.log.info("%d blocks merged, %d predicted, A's last %d: %s", len(merges), len(expected),
                 row // 2, merges[last_merge - row // 2:last_merge])
-    assert merges == expected, "merge deltas differ from the model's, first at block " \
+    assert merges == expected, "merge deltas differ from the model's, first at merge " \
         f"{next(k for k, (a, b) in enumerate(zip(merges + [None], expected + [None])) if a != b)}"
 
 
