@@ -8,7 +8,8 @@ module pmd_binning_flow_formal
     parameter int unsigned WAIT_STALLS    = (CFG.ROW_MAX >> 1) + 1,
     parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
     parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
-    parameter logic [3:0]  CHECKS         = 4'b1111  // latency, input wait, members and order
+    parameter logic [3:0]  CHECKS         = 4'b1111,  // latency, input wait, members and order
+    parameter logic        CHECK_OWED     = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -439,6 +440,254 @@ module pmd_binning_flow_formal
     end
   end
 
+  // OWED VIEWS
+  // A binned view owes blocks past its end when its last pixel sits in an even row before the
+  // last block column. Its last block then absorbs that pixel in place of the block that holds
+  // it. Per epoch, the harness counts the binned views whose last pixel has entered and whose
+  // last beat has not left, and for the watched view it keeps the block of its last pixel.
+  logic [1:0][VIEWS_W-1:0] owed_q;
+  logic                    watched_owed_q;
+  logic [COUNT_W-1:0]      watched_holder_q;
+  logic                    watched_last_in;
+  logic                    watched_owed;
+  logic [MEMBER_W-1:0]     absorbed_expected;
+
+  assign watched_last_in = in_taken && in_view_last_i &&
+      (watch_start || (watching_q && !watched_ended_q));
+  assign watched_owed = watched_ended_q && watched_owed_q;
+
+  always_comb begin
+    absorbed_expected = entered_expected;
+    if (watched_owed && expect_q == watched_holder_q) begin
+      absorbed_expected = absorbed_expected - 1'b1;
+    end
+    if (watched_owed && expect_q + 1'b1 == watched_blocks_q) begin
+      absorbed_expected = absorbed_expected + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q           <= '0;
+      watched_owed_q   <= 1'b0;
+      watched_holder_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        owed_q[e] <= owed_q[e] +
+            VIEWS_W'(in_taken && in_binned && in_view_last_i && epoch == 1'(e)) -
+            VIEWS_W'(merge_valid && out_pixel.tag.view_last && merge_epoch == 1'(e));
+      end
+      if (watched_last_in) begin
+        watched_owed_q   <= !row[0] && (column >> 1) + 1'b1 < frame_pairs;
+        watched_holder_q <= frame_blocks - COUNT_W'(frame_pairs) + COUNT_W'(column >> 1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_ni && CHECK_OWED) begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (owed_q[e] != '0) begin
+          assert (flight_q[e] != '0);
+        end
+      end
+    end
+  end
+
+  // UNIT ACCOUNTING
+  // Helper invariants for the proof above read the unit's registers by name. The count of each
+  // epoch is the pixels that the unit holds, in the beats past the sum stage (1 - delta for a
+  // block, 1 for a pixel), the block in the sum stage, the open pair, the row RAM entries still
+  // to be read and the last pixel held over a flush. Every view whose last pixel is inside has
+  // a flush in progress or its last beat inside, and that part holds at least one pixel. The
+  // entered field of a row RAM word sits above the padded, saturated and starved bits.
+  localparam int unsigned PAIRS = ROW_MAX >> 1;
+  localparam int unsigned SKID_DEPTH = 3;
+  localparam int unsigned ENTERED_LSB = CFG.BINS + 2;
+
+  function automatic logic [FLIGHT_W-1:0] weight(logic merge,
+                                                 logic signed [FLIGHT_DELTA_W-1:0] delta);
+    return merge ? FLIGHT_W'(1) - FLIGHT_W'(delta) : FLIGHT_W'(1);
+  endfunction
+
+  function automatic logic delta_in_range(logic merge, logic signed [FLIGHT_DELTA_W-1:0] delta);
+    return !merge || (delta >= -3 && delta <= 1);
+  endfunction
+
+  logic                    input_binned_open;  // a binned view open at the harness input
+  logic                    flushing;
+  logic [FLIGHT_W-1:0]     pending;  // pixels of the input view not yet in an issued block
+  logic [FLIGHT_W-1:0]     issued;  // pixels that the block in the sum stage absorbs
+  logic [1:0][FLIGHT_W-1:0] held;  // pixels of each epoch inside the unit
+  logic [1:0][VIEWS_W-1:0] ends;  // flushes and last beats of each epoch inside the unit
+  logic                    pending_entries_full;
+  logic                    last_beats_absorb;
+  logic                    deltas_in_range;
+
+  assign input_binned_open = index_q != '0 && binning_i[epoch_q] && !wide_q;
+  assign flushing = u_binning.state_q == 1'b1;
+
+  always_comb begin
+    logic [1:0]  entered;
+    logic        waiting;
+    int unsigned slot;
+    held                 = '0;
+    ends                 = '0;
+    pending              = '0;
+    issued               = '0;
+    pending_entries_full = 1'b1;
+    last_beats_absorb    = 1'b1;
+    deltas_in_range      = 1'b1;
+
+    // beats past the sum stage
+    if (u_binning.block_valid_q) begin
+      held[u_binning.block_q.pixel.tag.epoch] += weight(u_binning.block_q.merge,
+                                                        u_binning.block_q.delta);
+      deltas_in_range &= delta_in_range(u_binning.block_q.merge, u_binning.block_q.delta);
+      if (u_binning.block_q.merge && u_binning.block_q.pixel.tag.view_last) begin
+        ends[u_binning.block_q.pixel.tag.epoch] += 1'b1;
+        last_beats_absorb &= u_binning.block_q.delta <= 0;
+      end
+    end
+    for (int unsigned i = 0; i < SKID_DEPTH; i++) begin
+      slot = (32'(u_binning.u_skid.read_ptr_q) + i) % SKID_DEPTH;
+      if (i < 32'(u_binning.u_skid.count_q)) begin
+        held[u_binning.u_skid.entry_q[slot].pixel.tag.epoch] +=
+            weight(u_binning.u_skid.entry_q[slot].merge, u_binning.u_skid.entry_q[slot].delta);
+        deltas_in_range &= delta_in_range(u_binning.u_skid.entry_q[slot].merge,
+                                          u_binning.u_skid.entry_q[slot].delta);
+        if (u_binning.u_skid.entry_q[slot].merge &&
+            u_binning.u_skid.entry_q[slot].pixel.tag.view_last) begin
+          ends[u_binning.u_skid.entry_q[slot].pixel.tag.epoch] += 1'b1;
+          last_beats_absorb &= u_binning.u_skid.entry_q[slot].delta <= 0;
+        end
+      end
+    end
+    if (u_binning.out_valid_q) begin
+      held[u_binning.out_q.pixel.tag.epoch] += weight(u_binning.out_q.merge, u_binning.out_q.delta);
+      deltas_in_range &= delta_in_range(u_binning.out_q.merge, u_binning.out_q.delta);
+      if (u_binning.out_q.merge && u_binning.out_q.pixel.tag.view_last) begin
+        ends[u_binning.out_q.pixel.tag.epoch] += 1'b1;
+        last_beats_absorb &= u_binning.out_q.delta <= 0;
+      end
+    end
+
+    // block in the sum stage
+    if (u_binning.issue_valid_q) begin
+      issued = FLIGHT_W'(u_binning.issue_q.lower.entered) +
+          FLIGHT_W'(u_binning.issue_q.last_taken) - FLIGHT_W'(u_binning.issue_q.last_held);
+      if (u_binning.issue_q.upper) begin
+        issued += FLIGHT_W'(u_binning.ram_rdata.entered);
+      end
+      held[u_binning.epoch_q] += issued;
+      if (u_binning.issue_q.view_last) begin
+        ends[u_binning.epoch_q] += 1'b1;
+        last_beats_absorb &= issued != '0;
+      end
+    end
+
+    // pixels still to be issued
+    if (flushing || input_binned_open) begin
+      if (!flushing && u_binning.column_odd_q) begin
+        pending += FLIGHT_W'(u_binning.acc_q.entered);
+        pending_entries_full &= u_binning.acc_q.entered == 2'd1;
+      end
+      for (int unsigned c = 0; c < PAIRS; c++) begin
+        entered = u_binning.u_row_ram.g_array.mem[c][ENTERED_LSB+:2];
+        if (flushing) begin
+          waiting = 32'(u_binning.flush_pair_q) <= c && c <= 32'(u_binning.flush_upper_last_q);
+        end else if (u_binning.row_odd_q) begin
+          waiting = 32'(u_binning.pair_q) <= c && c <= 32'(u_binning.pair_last_q);
+        end else begin
+          waiting = c < 32'(u_binning.pair_q);
+        end
+        if (waiting) begin
+          pending += FLIGHT_W'(entered);
+          pending_entries_full &= entered != '0 && entered != '1;
+        end
+      end
+      if (flushing && u_binning.flush_owed_q &&
+          u_binning.flush_pair_q > u_binning.flush_upper_last_q) begin
+        pending += 1'b1;
+      end
+      held[u_binning.epoch_q] += pending;
+    end
+    if (flushing) begin
+      ends[u_binning.epoch_q] += 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_ni && CHECK_OWED) begin
+      // counts
+      assert (held == flight_q);
+      assert (ends == owed_q);
+      for (int unsigned e = 0; e < 2; e++) begin
+        assert (!flight_q[e][FLIGHT_W-1]);
+      end
+
+      // parts of the count
+      assert (pending_entries_full);
+      assert (last_beats_absorb);
+      assert (deltas_in_range);
+      if (u_binning.issue_valid_q) begin
+        assert (u_binning.issue_q.lower.entered != '1);
+        assert (!u_binning.issue_q.upper || (u_binning.ram_rdata.entered != '0 &&
+                                             u_binning.ram_rdata.entered != '1));
+        assert (!u_binning.issue_q.last_held || (u_binning.issue_q.upper &&
+                                                 u_binning.issue_q.lower.entered == '0));
+        assert (!u_binning.issue_q.last_taken || (!u_binning.issue_q.upper &&
+                                                  u_binning.issue_q.lower.entered == '0));
+      end
+      assert (!flushing || pending != '0);
+
+      // input position
+      for (int unsigned e = 0; e < 2; e++) begin
+        assert (epoch_open_q[e] == (index_q != '0 && epoch_q == 1'(e)));
+      end
+      if (index_q != '0 && !wide_q) begin
+        assert (row_pixels_q != '0 && 32'(row_pixels_q) <= ROW_MAX);
+        assert (WIDTH_W'(column_q) < row_pixels_q);
+        assert (32'(index_q) == 32'(row_q) * 32'(row_pixels_q) + 32'(column_q));
+      end
+      if (!input_binned_open) begin
+        assert (!u_binning.column_odd_q);
+      end
+      if (input_binned_open) begin
+        assert (!flushing && u_binning.epoch_q == epoch_q);
+        assert (u_binning.row_odd_q == row_q[0] && u_binning.column_odd_q == column_q[0]);
+        assert (32'(u_binning.pair_q) == 32'(column_q >> 1));
+        assert (32'(u_binning.pair_last_q) + 1 == 32'(frame_pairs));
+      end
+      if (flushing) begin
+        assert (u_binning.flush_pair_q <= u_binning.pair_last_q);
+        assert (u_binning.flush_owed_q ? u_binning.flush_upper_last_q < u_binning.pair_last_q :
+                                         u_binning.flush_upper_last_q == u_binning.pair_last_q);
+      end
+      assert (32'(u_binning.pair_last_q) < PAIRS);
+
+      // places and skid
+      assert (32'(u_binning.u_skid.count_q) <= SKID_DEPTH);
+      assert (32'(u_binning.u_skid.read_ptr_q) < SKID_DEPTH);
+      assert (32'(u_binning.u_skid.write_ptr_q) ==
+              (32'(u_binning.u_skid.read_ptr_q) + 32'(u_binning.u_skid.count_q)) % SKID_DEPTH);
+      assert (32'(u_binning.stored_q) ==
+              32'(u_binning.u_skid.count_q) + 32'(u_binning.out_valid_q));
+      assert (32'(u_binning.issue_valid_q) + 32'(u_binning.block_valid_q) +
+              32'(u_binning.stored_q) <= SKID_DEPTH + 1);
+    end
+  end
+
+  // The count of a view of one pixel in rows of 3 rests on that pixel alone while its block past
+  // the view is still to leave.
+  always_comb begin
+    if (started_q && rst_ni) begin
+      cover (watching_q && watched_binned_q && watched_ended_q && watched_width_q == WIDTH_W'(3) &&
+             watched_pixels_q == COUNT_W'(1) && expect_q == COUNT_W'(1) &&
+             flight_q[watched_epoch_q] == FLIGHT_W'(1));
+    end
+  end
+
   // BOUNDS
   localparam logic [AGE_W-1:0] WAIT_BOUND = AGE_W'(WAIT_BASE + times(WAIT_STALLS, STALL_MAX));
   localparam logic [AGE_W-1:0] LATENCY_BOUND =
@@ -461,7 +710,7 @@ module pmd_binning_flow_formal
           assert (!flight_q[e][FLIGHT_W-1]);
         end
         if (watched_out && watched_binned_q) begin
-          assert (entered == entered_expected);
+          assert (entered == absorbed_expected);
         end
         if (watched_last_out) begin
           if (watched_binned_q) begin
@@ -517,7 +766,6 @@ module pmd_binning_flow_formal
              watched_pixels_q == COUNT_W'(7));
       cover (watched_last_out && watched_binned_q && watched_width_q == WIDTH_W'(1) &&
              watched_pixels_q == COUNT_W'(5) && views_q == VIEWS_W'(2));
-      cover (watching_q && watched_binned_q && watched_ended_q && flight_q[watched_epoch_q] == '0);
     end
   end
 
