@@ -222,8 +222,9 @@ of one job side by side.
      - the beats of every view leave after those of the view before, with the view's epoch and
        binned bit, indices from 0 and the view's last beat at index BW x BH - 1 (binned) or
        PPV - 1 (unbinned); a block is at a row end exactly when C = BW - 1; an unbinned pixel
-       leaves with its own tag; no beat leaves before it is due; the members that entered a
-       block are the positions of the block inside the frame and the view, they add up to PPV,
+       leaves with its own tag; no beat leaves before it is due; the pixels that a block
+       absorbs are the positions of the block inside the frame and the view, except that the
+       view's last pixel moves to its last block when that block has none, they add up to PPV,
        and the harness's in-flight count of the epoch is never negative and, when the view's
        last beat leaves, equals the pixels of that epoch taken since the view's last pixel; a
        beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is due, 23
@@ -234,11 +235,19 @@ of one job side by side.
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
-       W = 1 and PPV = 5 leaves with the next view already inside, and the in-flight count of a
-       binned view's epoch is zero while a block of the view is still to leave
+       W = 1 and PPV = 5 leaves with the next view already inside, and the in-flight count of
+       the epoch of a view of W = 3 and PPV = 1 is one while its block past the view is still
+       to leave
      - as above
      - smtbmc cover, depth 30
      - 6
+   * - ``binning_owed``, ``binning_owed_row8``
+     - pmd_binning
+     - while a binned view whose last pixel has entered still has its last beat inside the unit,
+       the harness's in-flight count of the view's epoch is not zero
+     - as ``binning`` (wait)
+     - smtbmc, induction depth 4, unbounded
+     - 129 and 291
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -278,7 +287,11 @@ support (M52) is resolved by its own miter in CI. Most of the time of a ``table_
 to the proof.
 
 The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own seven jobs
-(``make formal-binning.order`` and the other six), 108 s in all.
+(``make formal-binning.order`` and the other six), 108 s in all. ``binning_owed`` and
+``binning_owed_row8`` were timed in one ``make -j2`` run of their own, beside other jobs of the
+machine, and took 79 and 215 s of process time. ``binning_owed_row8`` runs in
+``make formal-long``, because its time would lengthen CI on two cores, where the CI time is
+already close to its 90-minute aim.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -302,6 +315,17 @@ and every block still open at the handshake of the view's last pixel. The latenc
 one due beat, chosen freely among those that become due in a cycle, by its place in output
 order. Its in-flight count per epoch adds one for every pixel taken, the unit's merge delta and
 minus one for every beat out.
+
+The ``binning_owed`` proofs count, per epoch, the binned views whose last pixel has entered and
+whose last beat has not left. They close by induction with helper invariants that read the
+unit's registers by name. The count of each epoch equals the pixels that the unit holds for it:
+1 - delta for each block and 1 for each pixel past the sum stage, the pixels that the block in
+the sum stage absorbs, the open pair, the row RAM entries still to be read and the last pixel
+held over a flush. Each counted view has a flush in progress or its last beat inside, and that
+part of the count is at least one. The remaining helpers tie the unit's row position to the
+harness's, bound the skid and the places, and keep every merge delta between -3 and 1 and every
+pending row RAM entry at one or two members. Without the helpers, pdr ran for 13 minutes at
+ROW_MAX 4 without an answer.
 
 The ``table_copy`` proof compares two builds of one harness that holds the four units on the
 table write bus, one that passes every copy bit on and one that clears the copy bit of a write to
@@ -439,14 +463,15 @@ Limits
   in simulation against the longest output stall seen so far, with bounds written for every
   build. They are looser than the proved values at BINS 2 and were only checked by the test
   runs.
-* Only the input wait of the binning unit is proved unbounded. The order, members and latency
-  tasks are bounded, at depths of 11, 9 and 34 (40 at ROW_MAX 8) cycles from reset, which hold
+* Of the binning unit, only the input wait and the ``binning_owed`` property are proved
+  unbounded. The order, members and latency tasks are bounded, at depths of 11, 9 and 34 (40 at ROW_MAX 8) cycles from reset, which hold
   short views only. The worked example of the specification (W = 3, PPV = 7) ends at step 11 of
   the cover task, so the members task does not reach its last beat. Under pdr each of the three
   ran for 7 to 15 minutes at PIXELS_MAX 8 and 16 without an answer. In that time pdr proved 9 of
   the 16 order assertions (among them the epoch, the binned bit and the unbinned pixel's tag),
   none of the members assertions and not the latency bound. No helper invariants for
-  k-induction were written.
+  k-induction were written for them. Those of ``binning_owed`` cover the in-flight count of the
+  members task but were not tried on it.
 * The order and members tasks run at ROW_MAX 4 and PIXELS_MAX 8 only. The pair of the
   neighbour unit and the binning unit is not proved. The block flags (PADDED, REPLACED, SATURATED, STARVED and the
   bad bit), the good-member count and the sums are not part of the proofs.
@@ -455,20 +480,23 @@ Limits
 * Every ``binning`` property has its concurrent twin at the end of pmd_binning, so every
   simulation checks it: ``unbinned_tag_kept``, ``beat_index_of_view``, ``block_row_end``,
   ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``, ``block_members_exact``,
-  ``flight_not_negative``, ``flight_at_view_end``, ``latency_after_due`` and
-  ``input_wait_bounded``. The members twin compares the count of each block's members, as the
+  ``flight_not_negative``, ``flight_at_view_end``, ``owed_views_counted``, ``latency_after_due``
+  and ``input_wait_bounded``. The twin ``owed_views_counted`` is stronger than its proof, as it
+  asks for a count of at least the number of binned views whose last pixel is inside the unit,
+  not only above zero. The members twin compares the count of each block's members, as the
   harness does, not which positions the unit summed. The latency twin takes R as the longest
   output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with R = 3.
-* The harness's in-flight count of a binned view's epoch can reach zero while a block of the
-  view formed only from positions past the view is still to leave the binning unit (reached by
-  the cover task: W = 3 and a view of one pixel, whose block 1 leaves after block 0 has taken
-  the count to zero). The block adds one only when it is formed, so at that cycle the count of
-  the whole view rests on the beats downstream of the unit, which take far longer than one
-  cycle to reach the output. The top level's assertion ``owed_blocks_in_flight`` checks in
-  every simulation that the count stays above zero while a view still owes blocks, and this is
-  not proved.
-* The harnesses of ``loader``, ``credits`` and ``progress`` read internal registers by name, so a
-  rename stops them at elaboration.
+* The ``binning_owed`` proof covers every binned view whose last pixel has entered and whose
+  last beat has not left, which includes every view that owes blocks, at the unit's boundary
+  only. That the view sequencer's count is the sum of the unit's and those of the stages around
+  it is checked in simulation by the top level's assertions ``in_flight_split``,
+  ``owed_blocks_in_flight`` and ``owed_views_held``. With the mechanism turned off in a copy
+  of the unit (the owed flag never set), a bounded run of the property alone (abc bmc3,
+  ROW_MAX 4) failed at step 6, so the property does not hold without it.
+* The harnesses of ``loader``, ``credits``, ``progress`` and ``binning_owed`` read internal
+  registers by name, so a rename stops them at elaboration. The ``binning_owed`` helpers also
+  take the place of the entered field in a row RAM word from the order of the unit's partial
+  sum fields.
 * The refused list is proved for every error code. With the sequencer in the loop, the first
   list must load RATE, AIR, BAD and MAP before any check after INCOMPLETE can fail, which is
   far beyond the cover depth, so MODE_TABLE is reached only in the loader's own cover task,
