@@ -1052,7 +1052,7 @@ module pmd_binning
   for (genvar e = 0; e < 2; e++) begin : g_owed
     owed_views_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q[e] >= int'(owed_q[e]))
-    else $error("epoch %0d in flight %0d with %0d views owing blocks", e, flight_q[e], owed_q[e]);
+    else $error("epoch %0d in flight %0d with %0d views ending inside", e, flight_q[e], owed_q[e]);
   end
 
   last_held_in_block :
