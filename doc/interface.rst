@@ -130,8 +130,14 @@ bound and the 14 cycles an input pixel at the default build, and
 Air-drift tracking adds no cycle a pixel. The first pixel of a view that
 clears or copies waits until the updates of the pixels before it have been
 applied (see Air-drift tracking). The wait falls in the two flux-norm cycles
-of that pixel, so the bounds above hold unchanged with drift tracking in any
-combination of modes. The ``throughput.drift`` and
+of that pixel, so the bounds above hold unchanged, except where a view
+without charge sharing follows a view with it. There the last bin of the
+pixel before leaves the log unit only one cycle ahead of the first bin of the
+new view, and that first pixel may start up to 2 cycles later than the bound
+gives, with the log unit's input held for up to 2 cycles. This happens only
+at the first view after a commit that turns charge sharing off, or at a
+ROW_WIDE view that follows a view with charge sharing, and only when that
+view clears or copies. The ``throughput.drift`` and
 ``throughput.drift.all_modes`` runs check them at the default build, and
 ``throughput.drift.bins2`` and ``.bins6`` on those builds.
 
