@@ -260,7 +260,7 @@ def test_register_access_rules():
     assert reg(model, 0x004) == 0x08030304 and reg(model, 0x008) == 0x00400100
     assert reg(model, PPV) == 256 and reg(model, ROW) == 64 and reg(model, TIMEOUT) == 0x10000
     assert reg(model, 0x00C) == 64 and model.apb_write(0x00C, 0)  # BUILD2, read-only
-    assert model.apb_read(0x05C).pslverr and model.apb_write(0x05C, 0)
+    assert model.apb_read(0x03C).pslverr and model.apb_write(0x03C, 0)
     assert model.apb_write(0x000, 1)  # read-only
     assert model.apb_read(OUT_SHIFT + 4 * 3).pslverr  # m >= MATERIALS
     assert model.apb_write(PPV, 0) and model.apb_write(PPV, 257) and reg(model, PPV) == 256

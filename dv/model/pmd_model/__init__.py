@@ -80,13 +80,29 @@ its number of good members and ``log_input`` its t per bin.  Physical pixels not
 formed into a block count as in flight.  :func:`pmd_cal.block_calibration` makes the
 block-indexed AIR and MAP tables.
 
+A view whose epoch has MODES.DRIFT set subtracts the drift offsets from every pixel and lets
+its reference pixels update the estimates, in the output geometry.  The first pixel of each
+view clears the estimates when a commit that loaded AIR took effect since the header before,
+and copies them into the offsets when drift tracking is in effect for the view.  The beat info
+carries ``levels`` (v per bin), ``offsets``, ``reference`` and ``updates`` (the bins whose
+estimate the beat updated).  ``model.estimates`` and ``model.offsets`` hold the state after
+every pixel predicted so far, and reads of DRIFT_ESTIMATE and DRIFT_OFFSET are predicted
+(``RegRead.mask``) only while no pixel is in flight.  During traffic, check them with
+:class:`pmd_model.DriftReads`, which holds each read against ``model.drift_history``
+(:class:`pmd_model.block.DriftHistory`: per bin every estimate in order, and the offsets that
+every view copied)::
+
+    reads = DriftReads(model)
+    message = reads.check(addr, data)    # at the read's place in the event order
+    assert message is None, message
+
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
 :mod:`pmd_model.loader`.  ``python -m pmd_model.logcheck`` checks the log on every
 count from 1 to 2^20 - 1 against float64.
 """
 
 from .arith import log_l, log_q412  # noqa: F401
-from .block import Model, ModelError, OutBeat, RegRead  # noqa: F401
+from .block import DriftHistory, DriftReads, Model, ModelError, OutBeat, RegRead  # noqa: F401
 from .config import Config  # noqa: F401
 from .loader import EpochRecord, ListResult, Params  # noqa: F401
 from .memory import Memory  # noqa: F401

@@ -26,11 +26,15 @@ SUM_ROW_WIDE = 6
 MODE_CHARGE_SHARING = 0
 MODE_PILEUP = 1
 MODE_BINNING = 2
+MODE_DRIFT = 3
 RATE_SEGMENTS = 32
 PILEUP_SHIFT = 23  # spill fractions k, signed Q1.23
 GAIN_SHIFT = 15
 SHARED_WIDTH = 22  # t_b, the log input with charge sharing
 BLOCK_WIDTH = 24  # t_b of a block with charge sharing
+DRIFT_VALUE_WIDTH = 27  # v_b and o_b, signed with 20 fraction bits
+DRIFT_EXTRA = 16  # fraction bits of d_b below those of v_b
+DRIFT_ESTIMATE_WIDTH = DRIFT_VALUE_WIDTH + DRIFT_EXTRA
 
 
 # ROUNDING AND CLAMPS
@@ -240,11 +244,16 @@ def block_log_input(sums, edge_sums, corner_sums, edge_gains, corner_gains, shar
     return out
 
 
-def block_line_integral(air, count, good, norm, starved):
-    """x_b of a block of `good` members: L(t) + S[n] takes the place of L(t)."""
+def block_level(air, count, good, norm):
+    """v_b of a block of `good` members: L(t) + S[n] takes the place of L(t)."""
+    return (air << 8) - (log_l(count) + block_scales()[good]) + norm
+
+
+def block_line_integral(air, count, good, norm, starved, offset=0):
+    """x_b of a block of `good` members, with the drift offset o_b when drift is in effect."""
     if starved:
         return 0xFFFF
-    return usat(rnd((air << 8) - (log_l(count) + block_scales()[good]) + norm, 8), 16)
+    return offset_integral(block_level(air, count, good, norm), offset)
 
 
 class BlockMember(NamedTuple):
@@ -263,10 +272,13 @@ class Block(NamedTuple):
     flags: int  # STARVED, SATURATED and REPLACED, or PAD_FLAGS
     padded: bool
     bad: bool
+    levels: list = None  # v per bin, None for a starved bin or a block with n = 0
+    starved: list = None  # per bin, None unless n >= 1
 
 
-def bin_block(members, air, norm, edge_gains=None, corner_gains=None):
-    """One block from its members; gains are given when charge sharing is in effect."""
+def bin_block(members, air, norm, edge_gains=None, corner_gains=None, offsets=None):
+    """One block from its members; gains are given when charge sharing is in effect, and
+    offsets (o_b) when drift tracking is."""
     bins = len(air)
     good = [m for m in members if m.kind == MEMBER_GOOD]
     n = len(good)
@@ -284,12 +296,14 @@ def bin_block(members, air, norm, edge_gains=None, corner_gains=None):
         edge_sums = corner_sums = [0] * bins
     t = block_log_input(sums, edge_sums, corner_sums, edge_gains, corner_gains, sharing)
     starved = [all(m.starved[b] for m in good) or t[b] == 0 for b in range(bins)]
-    x = [block_line_integral(air[b], t[b], n, norm, starved[b]) for b in range(bins)]
+    levels = [None if starved[b] else block_level(air[b], t[b], n, norm) for b in range(bins)]
+    offsets = offsets or [0] * bins
+    x = [0xFFFF if starved[b] else offset_integral(levels[b], offsets[b]) for b in range(bins)]
     flags = (int(any(starved)) << FLAG_STARVED) | (int(any(m.saturated for m in good))
                                                    << FLAG_SATURATED)
     if n < 4:
         flags |= 1 << FLAG_REPLACED
-    return Block(n, t, x, flags, False, False)
+    return Block(n, t, x, flags, False, False, levels, starved)
 
 
 # LOGARITHM
@@ -348,14 +362,44 @@ def flux_norm(flux, flux_ref):
     return log_l(max(flux, 1)) - log_l(flux_ref)
 
 
-def line_integral(air, count, norm, starved):
-    """x_b = usat16(rnd((air << 8) - L(count) + N, 8)); a starved bin is 0xFFFF.
+def level(air, count, norm):
+    """v_b = (air << 8) - L(count) + N, signed with 20 fraction bits, before any offset."""
+    return (air << 8) - log_l(count) + norm
 
-    count is the log input: the corrected count, or t_b with charge sharing in effect.
+
+def offset_integral(value, offset=0):
+    """x_b = usat16(rnd(v_b - o_b, 8)) of a bin that is not starved."""
+    return usat(rnd(value - offset, 8), 16)
+
+
+def line_integral(air, count, norm, starved, offset=0):
+    """x_b = usat16(rnd((air << 8) - L(count) + N - o_b, 8)); a starved bin is 0xFFFF.
+
+    count is the log input: the corrected count, or t_b with charge sharing in effect. The
+    offset o_b is 0 unless drift tracking is in effect for the view.
     """
     if starved:
         return 0xFFFF
-    return usat(rnd((air << 8) - log_l(count) + norm, 8), 16)
+    return offset_integral(level(air, count, norm), offset)
+
+
+# AIR-DRIFT TRACKING
+def reference_column(column, width, left, right):
+    """A column of the output geometry is a reference column when c < DL or c >= W - DR."""
+    return column < left or column >= width - right
+
+
+def drift_update(estimate, value, shift):
+    """d_b + (((v_b << 16) - d_b) >>> DRIFT.SHIFT), the shift rounding down."""
+    assert -(1 << (DRIFT_VALUE_WIDTH - 1)) < value < (1 << (DRIFT_VALUE_WIDTH - 1)), value
+    updated = estimate + (((value << DRIFT_EXTRA) - estimate) >> shift)
+    assert -(1 << (DRIFT_ESTIMATE_WIDTH - 1)) < updated < (1 << (DRIFT_ESTIMATE_WIDTH - 1))
+    return updated
+
+
+def drift_offset(estimate):
+    """o_b = d_b >>> 16, signed 27 bits with 20 fraction bits."""
+    return estimate >> DRIFT_EXTRA
 
 
 # BAD-PIXEL REPLACEMENT

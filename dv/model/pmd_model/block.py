@@ -6,7 +6,8 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_PILEUP, PAD_FLAGS, SUM_FLUX_FAULT,
+                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_DRIFT, MODE_PILEUP, PAD_FLAGS,
+                    SUM_FLUX_FAULT,
                     SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
                     SUM_TRUNCATED)
 from .config import Config
@@ -44,6 +45,7 @@ REG_SAT_LEVEL = 0x04C
 REG_RATE_SHIFT = 0x050
 REG_X_MAX = 0x054
 REG_MODES = 0x058
+REG_DRIFT = 0x05C
 REG_OUT_SHIFT = 0x060
 REG_ACTIVE_DEGREE = 0x080
 REG_ACTIVE_MODES = 0x084
@@ -66,6 +68,9 @@ REG_STAT_SUMMARY = 0x304
 REG_STAT_FLAG_COUNT = 0x310
 REG_STAT_MIN = 0x340
 REG_STAT_MAX = 0x360
+REG_DRIFT_OFFSET = 0x380
+REG_DRIFT_ESTIMATE = 0x3A0
+ESTIMATE_READ_SHIFT = 11  # DRIFT_ESTIMATE shows d_b[42:11]
 
 ID_VALUE = 0x504D4401
 WORD = 0xFFFFFFFF
@@ -100,6 +105,9 @@ class _Pixel:
     left: list = None
     good: int = None  # good members of a block, None for a pixel
     log_input: list = None  # t of a block
+    levels: list = None  # v per bin, None for a starved bin
+    reference: bool = False  # in a reference column of a view with drift tracking
+    updates: list = None  # bins whose estimate it updated
 
 
 @dataclass
@@ -127,6 +135,10 @@ class _View:
     held: deque = None  # indices accepted and not yet released by the neighbour window
     blocks_formed: int = 0
     members_formed: int = 0  # pixels of the view taken into formed blocks
+    drift: bool = False  # drift tracking in effect
+    clears: bool = False  # a commit that loaded AIR took effect since the header before
+    started: bool = False  # the first pixel has cleared and copied
+    offsets: tuple = None  # o_b subtracted by the view, zeros without drift tracking
 
     @property
     def active(self):
@@ -151,6 +163,115 @@ class _View:
         if self.binning:
             return self.members_formed < self.accepted or self.waiting is not None
         return self.waiting is not None or bool(self.held)
+
+
+def offset_word(offset):
+    """DRIFT_OFFSET[b] of an offset o_b: sign-extended to 32 bits."""
+    return offset & WORD
+
+
+def estimate_word(estimate):
+    """DRIFT_ESTIMATE[b] of an estimate d_b: d_b >>> 11, its bits [42:11]."""
+    return (estimate >> ESTIMATE_READ_SHIFT) & WORD
+
+
+class DriftHistory:
+    """Drift state of the block in the order the block changes it.
+
+    A read of DRIFT_ESTIMATE or DRIFT_OFFSET while pixels are in flight returns whatever the
+    block held in its first access cycle, which the model does not time. The history keeps
+    every value that the registers can have held since the last reset:
+
+    ``estimates[b]``
+        the values of d_b, the reset value 0 first, then one entry after every update of bin
+        b and after every clear, in the order the block applies them.
+    ``offsets``
+        ``(view, (o_0, ..., o_BINS-1))``, the reset value ``(None, zeros)`` first, then one
+        entry for every view that copied, in view order. ``view`` is the view number.
+    ``clears``
+        the view numbers of the views that cleared, in order.
+    ``updates``
+        ``(b, d_b)`` of every update, in order, for a test that counts them.
+
+    The model appends to the history as it predicts pixels, which is no later than the block
+    applies them, so at any read the block's value is one of the entries. :class:`DriftReads`
+    does that check for a sequence of reads. A reset starts a new history object.
+    """
+
+    def __init__(self, bins):
+        self.estimates = [[0] for _ in range(bins)]
+        self.offsets = [(None, (0,) * bins)]
+        self.clears = []
+        self.updates = []
+
+    def update(self, b, estimate):
+        self.estimates[b].append(estimate)
+        self.updates.append((b, estimate))
+
+    def clear(self, view, estimates):
+        for b, estimate in enumerate(estimates):
+            self.estimates[b].append(estimate)
+        self.clears.append(view)
+
+    def copy(self, view, offsets):
+        self.offsets.append((view, tuple(offsets)))
+
+    def estimate_words(self, b):
+        return [estimate_word(d) for d in self.estimates[b]]
+
+    def offset_words(self, b):
+        return [offset_word(entry[1][b]) for entry in self.offsets]
+
+
+class DriftReads:
+    """Checks APB reads of DRIFT_OFFSET and DRIFT_ESTIMATE against a model's drift history.
+
+    Call :meth:`check` at the place of the read in the event order, where ``model.apb_read``
+    would be called: after the beats accepted up to the read's first access cycle. The read
+    must equal the register word of some entry of its sequence at or after the entry that the
+    previous read of the same register matched, so successive reads never go backwards. With
+    no pixel in flight it must equal the model's current value. A reset of the model restarts
+    every sequence. ``check`` returns None for a good read and a message otherwise, and
+    ``matched`` counts the reads that fell strictly inside a sequence (behind its last entry).
+    """
+
+    def __init__(self, model):
+        self.model = model
+        self.history = None
+        self.positions = {}
+        self.matched = 0
+
+    def check(self, addr, data):
+        model = self.model
+        bins = model.cfg.BINS
+        addr &= 0xFFC
+        if model.drift_history is not self.history:
+            self.history = model.drift_history
+            self.positions = {}
+        if REG_DRIFT_OFFSET <= addr < REG_DRIFT_OFFSET + 4 * bins:
+            b = (addr - REG_DRIFT_OFFSET) // 4
+            words = self.history.offset_words(b)
+            current = offset_word(model.offsets[b])
+            name = f"DRIFT_OFFSET[{b}]"
+        elif REG_DRIFT_ESTIMATE <= addr < REG_DRIFT_ESTIMATE + 4 * bins:
+            b = (addr - REG_DRIFT_ESTIMATE) // 4
+            words = self.history.estimate_words(b)
+            current = estimate_word(model.estimates[b])
+            name = f"DRIFT_ESTIMATE[{b}]"
+        else:
+            return f"0x{addr:03x} is no drift status register"
+        data &= WORD
+        if not model.in_flight and data != current:
+            return f"{name} read 0x{data:08x} with no pixel in flight, model 0x{current:08x}"
+        start = self.positions.get(addr, 0)
+        for position in range(start, len(words)):
+            if words[position] == data:
+                self.positions[addr] = position
+                self.matched += position < len(words) - 1
+                return None
+        seen = words[start:][-4:]
+        return (f"{name} read 0x{data:08x} is no value of its sequence from entry {start} of "
+                f"{len(words)} (last values {[hex(w) for w in seen]})")
 
 
 class Model:
@@ -181,7 +302,7 @@ class Model:
             REG_CTRL: 0, REG_IRQ_ENABLE: 0, REG_PIXELS_PER_VIEW: cfg.PIXELS_MAX,
             REG_ROW_PIXELS: min(64, cfg.PIXELS_MAX), REG_VIEW_CLOSE_TIMEOUT: 0x010000,
             REG_DEGREE: 1, REG_FLUX_REF: 1, REG_STARVE_MIN: 1, REG_SAT_LEVEL: 0xFFFF,
-            REG_RATE_SHIFT: 12, REG_X_MAX: 0xFFFF, REG_MODES: 0, REG_DESC_BASE_LO: 0,
+            REG_RATE_SHIFT: 12, REG_X_MAX: 0xFFFF, REG_MODES: 0, REG_DRIFT: 0, REG_DESC_BASE_LO: 0,
             REG_DESC_BASE_HI: 0, REG_DESC_COUNT: 0, REG_LOAD_CTRL: 0,
         }
         for m in range(cfg.MATERIALS):
@@ -212,6 +333,12 @@ class Model:
         self.load_result = ListResult()
         self.lists = []  # (quiesce, ListResult) of every list run since reset
 
+        # drift tracking
+        self.estimates = [0] * cfg.BINS
+        self.offsets = (0,) * cfg.BINS
+        self.air_committed = False  # a commit loaded AIR since the last header
+        self.drift_history = DriftHistory(cfg.BINS)
+
         # streams
         self.view = None
         self.previous_view = None
@@ -236,7 +363,8 @@ class Model:
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x7, 0, 7),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0xF, 0, 15),
+            REG_DRIFT: (0x0F0F0F, 0, 0x0F0F0F),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
         }
@@ -345,6 +473,13 @@ class Model:
         for base, key in ((REG_STAT_MIN, "min"), (REG_STAT_MAX, "max")):
             if base <= addr < base + 4 * cfg.MATERIALS:
                 return self.stat[key][(addr - base) // 4] & WORD
+        # Pixels in flight may not have updated or copied yet, so a read is predicted only
+        # when none is; DriftReads checks the others against the history.
+        settled = 0 if self.in_flight else WORD
+        if REG_DRIFT_OFFSET <= addr < REG_DRIFT_OFFSET + 4 * cfg.BINS:
+            return offset_word(self.offsets[(addr - REG_DRIFT_OFFSET) // 4]), settled
+        if REG_DRIFT_ESTIMATE <= addr < REG_DRIFT_ESTIMATE + 4 * cfg.BINS:
+            return estimate_word(self.estimates[(addr - REG_DRIFT_ESTIMATE) // 4]), settled
         return None
 
     def clock(self, edge):
@@ -399,7 +534,9 @@ class Model:
             edge_gain=tuple(arith.sign_extend(regs[REG_EDGE_GAIN + 4 * b], 16)
                             for b in range(self.cfg.BINS)),
             corner_gain=tuple(arith.sign_extend(regs[REG_CORNER_GAIN + 4 * b], 16)
-                              for b in range(self.cfg.BINS)))
+                              for b in range(self.cfg.BINS)),
+            drift_left=regs[REG_DRIFT] & 0xF, drift_right=regs[REG_DRIFT] >> 8 & 0xF,
+            drift_shift=regs[REG_DRIFT] >> 16 & 0xF)
 
     def _pass(self, capture, write, check_live):
         base, count, params = capture
@@ -455,6 +592,7 @@ class Model:
     def _commit(self, record):
         self.epoch ^= 1
         self.records[self.epoch] = record
+        self.air_committed |= record.loaded_air
         self.calibrated = True
         self.new_calibration = True
         self.commit_deferred = False
@@ -566,6 +704,8 @@ class Model:
                      row_pixels=self.regs[REG_ROW_PIXELS], epoch=self.epoch,
                      record=self.records[self.epoch], summary=summary)
         modes = view.record.params.modes if view.record.params is not None else 0
+        view.drift = bool(modes >> MODE_DRIFT & 1)
+        view.clears, self.air_committed = self.air_committed, False
         if modes & (1 << MODE_CHARGE_SHARING | 1 << MODE_BINNING):
             if view.row_pixels > self.cfg.ROW_MAX:
                 view.summary |= 1 << SUM_ROW_WIDE
@@ -631,6 +771,7 @@ class Model:
                 if view.sharing:
                     self._window_accept(view, None)
                     continue
+                self._drift_start(view)
                 pad = _Pixel(index=view.accepted, padded=True)
                 view.accepted += 1
                 self._badpix(view, pad)
@@ -654,15 +795,29 @@ class Model:
                                   params.starve_min, params.sat_level, pileup)
 
     def _front_end(self, view, index, counts):
+        self._drift_start(view)
         select = view.record.select
         corrected, starved, saturated = self._rate_correct(view, counts)
         air = self.tables.air[select[AIR]][index]
-        x = [arith.line_integral(air[b], corrected[b], view.norm, starved[b])
-             for b in range(self.cfg.BINS)]
+        levels, x = self._line_values(view, air, corrected, starved)
         flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
         row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
-        return _Pixel(index=index, padded=False, bad=self.tables.bad[select[BAD]][index],
-                      row_end=row_end, x=x, flags=flags)
+        pixel = _Pixel(index=index, padded=False, bad=self.tables.bad[select[BAD]][index],
+                       row_end=row_end, x=x, flags=flags, levels=levels)
+        self._drift_update(view, pixel)
+        return pixel
+
+    def _line_values(self, view, air, counts, starved):
+        """(v, x) per bin of a pixel from its log inputs; v is None for a starved bin."""
+        levels, x = [], []
+        for b in range(self.cfg.BINS):
+            if starved[b]:
+                levels.append(None)
+                x.append(0xFFFF)
+                continue
+            levels.append(arith.level(air[b], counts[b], view.norm))
+            x.append(arith.offset_integral(levels[-1], view.offsets[b]))
+        return levels, x
 
     def _window_accept(self, view, counts):
         """A pixel (counts None for a pad) reaches the neighbour window of a sharing view."""
@@ -686,9 +841,9 @@ class Model:
             self._badpix(view, self._window_release(view, view.held.popleft()))
 
     def _window_release(self, view, index):
+        self._drift_start(view)
         if view.rate[index] is None:
             return _Pixel(index=index, padded=True)
-        cfg = self.cfg
         params = view.record.params
         _, starved, saturated = view.rate[index]
         shared = arith.charge_sharing(index, view.row_pixels, view.ppv, view.counts,
@@ -696,11 +851,13 @@ class Model:
                                       params.corner_gain)
         starved = [s or t == 0 for s, t in zip(starved, shared)]
         air = self.tables.air[view.record.select[AIR]][index]
-        x = [arith.line_integral(air[b], shared[b], view.norm, starved[b]) for b in range(cfg.BINS)]
+        levels, x = self._line_values(view, air, shared, starved)
         flags = (int(any(starved)) << FLAG_STARVED) | (int(any(saturated)) << FLAG_SATURATED)
         row_end = index % view.row_pixels == view.row_pixels - 1 or index == view.ppv - 1
-        return _Pixel(index=index, padded=False, bad=not view.usable[index], row_end=row_end,
-                      x=x, flags=flags)
+        pixel = _Pixel(index=index, padded=False, bad=not view.usable[index], row_end=row_end,
+                       x=x, flags=flags, levels=levels)
+        self._drift_update(view, pixel)
+        return pixel
 
     def _bin_accept(self, view, counts):
         """A pixel (counts None for a pad) of a binned view reaches the block formation."""
@@ -733,7 +890,7 @@ class Model:
         return max(members)
 
     def _form_block(self, view, k):
-        cfg = self.cfg
+        self._drift_start(view)
         params = view.record.params
         bad = self.tables.bad[view.record.select[BAD]]
         members = []
@@ -755,10 +912,49 @@ class Model:
                                              any(saturated), edge_diff, corner_diff))
         gains = (params.edge_gain, params.corner_gain) if view.sharing else (None, None)
         air = self.tables.air[view.record.select[AIR]][k]
-        block = arith.bin_block(members, air, view.norm, *gains)
+        block = arith.bin_block(members, air, view.norm, *gains, offsets=view.offsets)
         row_end = k % view.out_row == view.out_row - 1
-        return _Pixel(index=k, padded=block.padded, bad=block.bad, row_end=row_end, x=block.x,
-                      flags=block.flags, good=block.good, log_input=block.log_input)
+        pixel = _Pixel(index=k, padded=block.padded, bad=block.bad, row_end=row_end, x=block.x,
+                       flags=block.flags, good=block.good, log_input=block.log_input,
+                       levels=block.levels)
+        self._drift_update(view, pixel)
+        return pixel
+
+    # AIR-DRIFT TRACKING
+    def _drift_start(self, view):
+        """Clear and copy at the first pixel of a view, after every update before it."""
+        if view.started:
+            return
+        view.started = True
+        bins = self.cfg.BINS
+        if view.clears:
+            self.estimates = [0] * bins
+            self.drift_history.clear(view.number, self.estimates)
+        if view.drift:
+            self.offsets = tuple(arith.drift_offset(d) for d in self.estimates)
+            self.drift_history.copy(view.number, self.offsets)
+            view.offsets = self.offsets
+        else:
+            view.offsets = (0,) * bins
+
+    def _drift_update(self, view, pixel):
+        """A pixel or block leaving the log stage updates the estimates of its good bins."""
+        params = view.record.params
+        pixel.updates = []
+        if not view.drift or pixel.padded:
+            return
+        pixel.reference = arith.reference_column(pixel.index % view.out_row, view.out_row,
+                                                 params.drift_left, params.drift_right)
+        if not pixel.reference or pixel.bad or pixel.flags >> FLAG_SATURATED & 1:
+            return
+        if pixel.good is not None and pixel.good < 4:
+            return
+        for b, value in enumerate(pixel.levels):
+            if value is None:
+                continue
+            self.estimates[b] = arith.drift_update(self.estimates[b], value, params.drift_shift)
+            self.drift_history.update(b, self.estimates[b])
+            pixel.updates.append(b)
 
     def _badpix(self, view, pixel):
         if pixel.padded:
@@ -814,7 +1010,9 @@ class Model:
                             "results": results, "materials": materials, "flags": flags,
                             "out_shift": params.out_shift, "epoch": view.epoch,
                             "binned": view.binning, "good": pixel.good,
-                            "log_input": pixel.log_input}))
+                            "log_input": pixel.log_input, "levels": pixel.levels,
+                            "offsets": view.offsets if view.drift else None,
+                            "reference": pixel.reference, "updates": pixel.updates}))
 
     # OUTPUT STREAM
     def _emit(self, beat):

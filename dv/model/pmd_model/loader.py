@@ -56,15 +56,20 @@ class Params:
     modes: int = 0
     edge_gain: tuple = ()  # signed Q1.15, one a bin
     corner_gain: tuple = ()
+    drift_left: int = 0  # DRIFT.LEFT, reference columns at the start of a row
+    drift_right: int = 0  # DRIFT.RIGHT, at the end
+    drift_shift: int = 0  # DRIFT.SHIFT
 
 
 @dataclass(frozen=True)
 class EpochRecord:
-    """Copy selects indexed by table type, group mask of the map and parameters."""
+    """Copy selects indexed by table type, group mask of the map, parameters and whether the
+    commit's list loaded AIR, which clears the drift estimates."""
 
     select: tuple = (0,) * (PILEUP + 1)
     mask: frozenset = frozenset()
     params: Params = None
+    loaded_air: bool = False  # the list of the commit loaded an AIR table
 
 
 @dataclass
@@ -276,4 +281,4 @@ def next_record(active, result, params):
     select = tuple(s ^ (1 if t in SELECT_TABLES and t in result.loaded else 0)
                    for t, s in enumerate(active.select))
     mask = result.mask if result.mask is not None else active.mask
-    return EpochRecord(select=select, mask=mask, params=params)
+    return EpochRecord(select=select, mask=mask, params=params, loaded_air=AIR in result.loaded)
