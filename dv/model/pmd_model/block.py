@@ -987,7 +987,7 @@ class Model:
         if pixel.padded:
             self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
                                {"kind": "pad", "view": view.number, "index": pixel.index,
-                                "epoch": view.epoch, "binned": view.binning}))
+                                "epoch": view.epoch, "binned": view.binning, "updates": []}))
             return
         params = view.record.params
         flags = pixel.flags
