@@ -129,6 +129,11 @@ $(eval $(call cocotb_unit,unit.cal_loader.small,dv/unit/cal_loader,tb_cal_loader
 $(eval $(call cocotb_unit,unit.log_norm.bins2,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=2 +define+PMD_PIXELS_MAX=256 +define+PMD_LANES=4))
 $(eval $(call cocotb_unit,unit.log_norm.bins6,dv/unit/log,tb_log_norm,dv/unit/log/files_log_norm.f,test_log_norm,+define+PMD_BINS=6))
 
+# Air-drift unit at the default build, BINS 2 and BINS 6
+$(eval $(call cocotb_unit,unit.air_drift,dv/unit/air_drift,tb_air_drift,dv/unit/air_drift/files.f,test_air_drift,))
+$(eval $(call cocotb_unit,unit.air_drift.bins2,dv/unit/air_drift,tb_air_drift,dv/unit/air_drift/files.f,test_air_drift,+define+PMD_BINS=2 +define+PMD_PIXELS_MAX=256 +define+PMD_LANES=4))
+$(eval $(call cocotb_unit,unit.air_drift.bins6,dv/unit/air_drift,tb_air_drift,dv/unit/air_drift/files.f,test_air_drift,+define+PMD_BINS=6))
+
 # Self-checking testbenches: name, toplevel, file list, seed, options.
 $(eval $(call sv_unit,unit.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,))
 $(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))
