@@ -19,6 +19,8 @@ module tb_log_norm
     input  logic [        CFG.BINS-1:0][WINDOW_COUNT_W-1:0] in_count_i,
     input  logic                                            in_binned_i,
     input  logic [        MEMBER_W-1:0]                     in_members_i,
+    input  logic                                            in_reference_i,
+    input  logic                                            in_drift_clear_i,
 
     // window differences of a pixel with charge sharing in effect
     input  logic                                    in_correct_i,
@@ -36,9 +38,15 @@ module tb_log_norm
     `PMD_TB_TAG_OUTPUTS(out),
     output logic [        CFG.BINS-1:0][X_W-1:0] out_x_o,
 
+    // drift state, bin b at [W*b+W-1:W*b]
+    output logic [   CFG.BINS*DRIFT_VALUE_W-1:0] drift_offset_o,
+    output logic [CFG.BINS*DRIFT_ESTIMATE_W-1:0] drift_estimate_o,
+
     // epoch records and table writes
     input logic [                      1:0][FLUX_W-1:0] flux_ref_i,
     input logic [                      1:0]             select_air_i,
+    input logic [                      1:0][MODE_W-1:0]        modes_i,
+    input logic [                      1:0][DRIFT_SHIFT_W-1:0] drift_shift_i,
     input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         edge_gain_i,
     input logic [1:0][CFG.BINS-1:0][GAIN_W-1:0]         corner_gain_i,
     `PMD_TB_TABLE_WRITE_INPUTS
@@ -62,6 +70,8 @@ module tb_log_norm
     window_pixel.correct     = in_correct_i;
     window_pixel.binned      = in_binned_i;
     window_pixel.members     = in_members_i;
+    window_pixel.reference   = in_reference_i;
+    window_pixel.drift_clear = in_drift_clear_i;
     window_pixel.starved     = in_starved_i;
     window_pixel.count       = in_count_i;
     window_pixel.edge_diff   = in_edge_diff_i;
@@ -73,20 +83,24 @@ module tb_log_norm
     gains  = '0;
     select = '0;
     for (int unsigned e = 0; e < 2; e++) begin
-      params[e].flux_ref   = flux_ref_i[e];
-      select[e].air        = select_air_i[e];
-      gains[e].edge_gain   = edge_gain_i[e];
-      gains[e].corner_gain = corner_gain_i[e];
+      params[e].flux_ref    = flux_ref_i[e];
+      params[e].modes       = modes_i[e];
+      params[e].drift_shift = drift_shift_i[e];
+      select[e].air         = select_air_i[e];
+      gains[e].edge_gain    = edge_gain_i[e];
+      gains[e].corner_gain  = corner_gain_i[e];
     end
   end
 
   `PMD_TB_TABLE_WRITE(table_write)
 
   // STAGES
-  line_pixel_t line_pixel;
-  line_pixel_t clean_pixel;
-  logic        line_valid;
-  logic        line_ready;
+  line_pixel_t                                       line_pixel;
+  line_pixel_t                                       clean_pixel;
+  logic                                              line_valid;
+  logic                                              line_ready;
+  logic        [CFG.BINS-1:0][   DRIFT_VALUE_W-1:0] drift_offset;
+  logic        [CFG.BINS-1:0][DRIFT_ESTIMATE_W-1:0] drift_estimate;
 
   pmd_log_norm #(
       .CFG           (CFG),
@@ -107,7 +121,9 @@ module tb_log_norm
       .gains_i            (gains),
       .select_i           (select),
       .table_write_valid_i(table_write_valid_i),
-      .table_write_i      (table_write)
+      .table_write_i      (table_write),
+      .drift_offset_o     (drift_offset),
+      .drift_estimate_o   (drift_estimate)
   );
 
   pmd_badpix #(
@@ -129,6 +145,8 @@ module tb_log_norm
   assign line_ready_o = line_ready;
   assign line_x_o     = line_pixel.x;
   `PMD_TB_TAG_OUT(out, clean_pixel.tag)
-  assign out_x_o = clean_pixel.x;
+  assign out_x_o          = clean_pixel.x;
+  assign drift_offset_o   = drift_offset;
+  assign drift_estimate_o = drift_estimate;
 
 endmodule

@@ -27,6 +27,11 @@ FLAG_SATURATED = 1
 PAD_FLAGS = 1 << FLAG_PADDED
 BLOCK_MAX = (1 << 24) - 1
 DIFF_MAX = (1 << 24) - 1
+DRIFT_ON = 1 << 3
+VALUE_W = 27
+ESTIMATE_W = 43
+EXTRA_W = 16
+DRIFT_SETTLE_CYCLES = 8
 
 
 def rnd(v, s):
@@ -301,7 +306,7 @@ def make_block_view(rng, max_blocks, gains):
     correct = int(rng.random() < 0.6)
     edge_gains, corner_gains = gains
     view = {"epoch": 0, "flux": rng.choice([0, 1, rng.randint(1, 1 << 32) - 1, rng.randint(1, 5000)]),
-            "pixels": [], "correct": correct, "binned": 1}
+            "pixels": [], "correct": correct, "binned": 1, "row": width}
     for k in range(count):
         n = 0 if k >= count - pads else rng.choice((0, 1, 2, 3, 4, 4, 4))
         block = {"index": k, "row_end": int(k % width == width - 1), "view_first": int(k == 0),
@@ -351,7 +356,7 @@ def make_views(rng, count, max_ppv):
         row = rng.randint(1, 9)
         pads = rng.choice([0, 0, 0, rng.randint(1, ppv)])
         flux = rng.choice([0, 1, rng.randint(1, 1 << 32) - 1, rng.randint(1, 5000)])
-        view = {"epoch": rng.randint(0, 1), "flux": flux, "pixels": []}
+        view = {"epoch": rng.randint(0, 1), "flux": flux, "pixels": [], "row": row}
         for p in range(ppv):
             padded = p >= ppv - pads
             counts, starved = [], []
@@ -370,6 +375,167 @@ def make_views(rng, count, max_ppv):
     return views
 
 
+# AIR-DRIFT TRACKING
+DRIFT_CASES = ["updated", "bad", "padded", "saturated", "starved bin", "reference, drift off",
+               "clear and copy", "clear, drift off", "copy"]
+BLOCK_DRIFT_CASES = ["members 1", "members 2", "members 3", "bad block", "padded block",
+                     "updated block", "starved bin of a block"]
+
+
+def mark_drift(rng, views, clear_percent):
+    """Reference columns of the output geometry and the clear bit of a view's first beat, as
+    the ingress and the block formation set them."""
+    for number, view in enumerate(views):
+        width = view["row"]
+        left, right = rng.choice(((1, 1), (0, 1), (2, 0), (0, 0), (15, 0), (rng.randint(0, 3), rng.randint(0, 3))))
+        for pixel in view["pixels"]:
+            column = pixel["index"] % width
+            pixel["reference"] = int(column < left or column >= width - right)
+            pixel["drift_clear"] = 0
+        view["pixels"][0]["drift_clear"] = int(number == 0 or rng.randrange(100) < clear_percent)
+
+
+class DriftExpect:
+    """Estimates and offsets over the views in stream order, by the formulas of Air-drift
+    tracking, with every value each bin's estimate and the offsets take, in order."""
+
+    def __init__(self, bins, modes, tally):
+        self.bins = bins
+        self.modes = modes  # (MODES, DRIFT.SHIFT) per epoch
+        self.tally = tally
+        self.estimate = [0] * bins
+        self.offset = [0] * bins
+        self.estimates = [[0] for _ in range(bins)]
+        self.offsets = [tuple(self.offset)]
+        self.copies = {}  # view number in the stream to its entry in offsets
+
+    def levels(self, view, pixel, air, flux_ref, gains):
+        """v per bin, None for a starved bin."""
+        norm = arith.flux_norm(view["flux"], flux_ref)
+        edge_gains, corner_gains = gains
+        levels = []
+        for b in range(self.bins):
+            count = pixel["count"][b]
+            if pixel.get("correct"):
+                sum_ = edge_gains[b] * pixel["edge_diff"][b] + corner_gains[b] * pixel["corner_diff"][b]
+                width = BLOCK_MAX if pixel.get("binned") else SHARED_MAX
+                count = min(max(count + arith.rnd(sum_, arith.GAIN_SHIFT), 0), width)
+            if pixel["starved"][b] or count == 0:
+                levels.append(None)
+            elif pixel.get("binned"):
+                levels.append(arith.block_level(air[b], count, pixel["members"], norm))
+            else:
+                levels.append(arith.level(air[b], count, norm))
+        return levels
+
+    def view(self, number, view, xs, air, flux_ref, gains):
+        """Line values of one view with drift tracking applied, where it is in effect."""
+        modes, shift = self.modes[view["epoch"]]
+        on = bool(modes & DRIFT_ON)
+        tally = self.tally
+        if view["pixels"][0]["drift_clear"]:
+            self.estimate = [0] * self.bins
+            for b in range(self.bins):
+                self.estimates[b].append(0)
+            tally["clear and copy" if on else "clear, drift off"] += 1
+        if on:
+            self.offset = [d >> EXTRA_W for d in self.estimate]
+            self.offsets.append(tuple(self.offset))
+            self.copies[number] = len(self.offsets) - 1
+            tally["copy"] += 1
+        out = []
+        for pixel, x in zip(view["pixels"], xs):
+            padded = bool(pixel["flags"] >> FLAG_PADDED & 1)
+            if padded or (pixel.get("binned") and pixel["members"] == 0):
+                if on and pixel.get("reference"):
+                    tally["padded block" if padded and pixel.get("binned") else
+                          "padded" if padded else "bad block"] += 1
+                out.append(x)
+                continue
+            levels = self.levels(view, pixel, air[pixel["index"]], flux_ref, gains)
+            plain = [0xFFFF if v is None else min(max(arith.rnd(v, 8), 0), 0xFFFF) for v in levels]
+            assert plain == x, f"the levels of pixel {pixel['index']} do not give its line values"
+            if not on:
+                tally["reference, drift off"] += pixel.get("reference", 0)
+                out.append(x)
+                continue
+            out.append([0xFFFF if v is None else min(max(arith.rnd(v - o, 8), 0), 0xFFFF)
+                        for v, o in zip(levels, self.offset)])
+            if not pixel.get("reference"):
+                continue
+            members = pixel["members"] if pixel.get("binned") else 4
+            if pixel["bad"]:
+                tally["bad"] += 1
+            elif pixel["flags"] >> FLAG_SATURATED & 1:
+                tally["saturated"] += 1
+            elif members < 4:
+                tally[f"members {members}"] += 1
+            else:
+                tally["updated block" if pixel.get("binned") else "updated"] += 1
+                for b, v in enumerate(levels):
+                    if v is None:
+                        tally["starved bin of a block" if pixel.get("binned") else "starved bin"] += 1
+                        continue
+                    self.estimate[b] += ((v << EXTRA_W) - self.estimate[b]) >> shift
+                    self.estimates[b].append(self.estimate[b])
+        return out
+
+
+class DriftMonitor:
+    """Every cycle, each bin's estimate and the offsets must hold a value of their sequences, at
+    or after the one seen the cycle before."""
+
+    def __init__(self, dut, expect):
+        self.dut = dut
+        self.expect = expect
+        self.estimate_at = [0] * expect.bins
+        self.offset_at = [0] * expect.bins
+        self.cycles = 0
+        self.moves = 0
+
+    def state(self):
+        bins = self.expect.bins
+        estimate = int(self.dut.drift_estimate_o.value)
+        offset = int(self.dut.drift_offset_o.value)
+        return ([arith.sign_extend(estimate >> (ESTIMATE_W * b), ESTIMATE_W) for b in range(bins)],
+                [arith.sign_extend(offset >> (VALUE_W * b), VALUE_W) for b in range(bins)])
+
+    def sample(self, cycle):
+        estimates, offsets = self.state()
+        expect = self.expect
+        for b in range(expect.bins):
+            sequence = expect.estimates[b]
+            start = self.estimate_at[b]
+            found = next((k for k in range(start, len(sequence)) if sequence[k] == estimates[b]), None)
+            assert found is not None, (f"cycle {cycle}: estimate {b} is {estimates[b]}, not among the "
+                                       f"values {sequence[start:start + 4]} from entry {start} on")
+            self.moves += found != start
+            self.estimate_at[b] = found
+            start = self.offset_at[b]
+            values = [entry[b] for entry in expect.offsets]
+            found = next((k for k in range(start, len(values)) if values[k] == offsets[b]), None)
+            assert found is not None, (f"cycle {cycle}: offset {b} is {offsets[b]}, not among the "
+                                       f"values {values[start:start + 4]} from entry {start} on")
+            self.offset_at[b] = found
+        self.cycles += 1
+        return offsets
+
+    def first_beat(self, number, offsets):
+        """The first beat of view number leaves the log stage: its copy has been made."""
+        entry = self.expect.copies.get(number)
+        if entry is None:
+            return
+        later = self.expect.offsets[entry:]
+        assert tuple(offsets) in later, (f"view {number} left the log stage with offsets {offsets}, "
+                                         f"not its own {later[0]} or a later copy")
+
+    def final(self):
+        estimates, offsets = self.state()
+        expect = self.expect
+        assert estimates == expect.estimate, f"estimates {estimates} at the end, expected {expect.estimate}"
+        assert offsets == expect.offset, f"offsets {offsets} at the end, expected {expect.offset}"
+
+
 async def reset(dut):
     global BINS, SEQ_W, COUNT_BITS
     BINS = len(dut.in_starved_i)
@@ -381,7 +547,8 @@ async def reset(dut):
                  "in_view_first_i", "in_view_last_i", "in_epoch_i", "in_flags_i", "in_bad_i", "in_seq_i",
                  "in_flux_i", "in_starved_i", "in_count_i", "in_correct_i", "in_edge_diff_i",
                  "in_corner_diff_i", "in_binned_i", "in_members_i", "table_id_i", "table_copy_i", "table_addr_i", "table_data_i",
-                 "select_air_i", "flux_ref_i", "edge_gain_i", "corner_gain_i"):
+                 "select_air_i", "flux_ref_i", "edge_gain_i", "corner_gain_i", "in_reference_i",
+                 "in_drift_clear_i", "modes_i", "drift_shift_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk_i)
@@ -420,17 +587,24 @@ def drive_pixel(dut, view, p):
     dut.in_binned_i.value = p.get("binned", 0)
     dut.in_members_i.value = p.get("members", 1)
     dut.in_correct_i.value = p.get("correct", 0)
+    dut.in_reference_i.value = p.get("reference", 0)
+    dut.in_drift_clear_i.value = p.get("drift_clear", 0)
     dut.in_edge_diff_i.value = pack_signed(p.get("edge_diff", [0] * BINS), DIFF_W)
     dut.in_corner_diff_i.value = pack_signed(p.get("corner_diff", [0] * BINS), DIFF_W)
 
 
 async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wait_row_end=False,
-                    sharing=None, blocks=None):
+                    sharing=None, blocks=None, drift=None, clear_percent=25, seed=0):
     """Views through both stages against a model: the formulas of this file, with sharing set
     (a dict that collects the clamp tally) charge-sharing views against the reference model, or
-    with blocks set (a dict that collects the block cases) binned views mixed with pixel views."""
-    rng = random.Random(SEED + (1 if sharing is not None else 2 if blocks is not None else 0))
+    with blocks set (a dict that collects the block cases) binned views mixed with pixel views.
+    drift gives (MODES, DRIFT.SHIFT) of each epoch, off in both by default, and every view
+    carries reference columns and clear bits either way."""
+    rng = random.Random(SEED + seed + (1 if sharing is not None else 2 if blocks is not None else 0))
+    modes = drift or [(0, 0), (0, 0)]
     await reset(dut)
+    dut.modes_i.value = modes[0][0] | (modes[1][0] << 4)
+    dut.drift_shift_i.value = modes[0][1] | (modes[1][1] << 4)
     sel_air = [0, 1]
     sel_bad = [1, 0]
     dut.select_air_i.value = sel_air[0] | (sel_air[1] << 1)
@@ -453,10 +627,19 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
         for p in v["pixels"]:
             if not p.get("binned"):
                 p["bad"] = bad[sel_bad[v["epoch"]]][p["index"]]
+    # a generator of its own, so that the stimulus of the cases without drift stays as it was
+    mark_drift(random.Random(SEED + seed + 100), views, clear_percent)
+    drift_tally = dict.fromkeys(DRIFT_CASES + BLOCK_DRIFT_CASES, 0)
+    drift_expect = DriftExpect(BINS, modes, drift_tally)
     stream = [(v, p) for v in views for p in v["pixels"]]
+    first_beats = {}  # line beat of each view's first beat
+    position = 0
+    for number, v in enumerate(views):
+        first_beats[position] = number
+        position += len(v["pixels"])
     expected_line = []
     expected = []
-    for v in views:
+    for number, v in enumerate(views):
         e = v["epoch"]
         if v.get("binned"):
             lines = [block_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e], blocks)
@@ -464,18 +647,22 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
         elif sharing is None and blocks is None:
             lines = None
             xs = [line_model(v, p, air[sel_air[e]], flux_ref[e]) for p in v["pixels"]]
-            replaced = badpix_model(v["pixels"], xs, bad[sel_bad[e]])
         else:
             lines = [sharing_model(v, p, air[sel_air[e]][p["index"]], flux_ref[e], gains[e],
                                    sharing if sharing is not None else blocks)
                      for p in v["pixels"]]
         if lines is not None:
             xs = [x for x, _ in lines]
+        xs = drift_expect.view(number, v, xs, air[sel_air[e]], flux_ref[e], gains[e])
+        if lines is None:
+            replaced = badpix_model(v["pixels"], xs, bad[sel_bad[e]])
+        else:
             replaced = replaced_rows(v["pixels"], xs, [f for _, f in lines])
         expected_line += xs
         for (x, flags), p in zip(replaced, v["pixels"]):
             expected.append((p, e, x, flags))
 
+    monitor = DriftMonitor(dut, drift_expect)
     sent = 0
     got = 0
     mid = 0
@@ -498,10 +685,13 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
             dut.in_valid_i.value = 0
         dut.out_ready_i.value = int(rng.randrange(100) < ready_percent)
         await ReadOnly()
+        offsets = monitor.sample(cycles)
         if int(dut.in_valid_i.value) and int(dut.in_ready_o.value):
             sent += 1
             accept_cycles.append(cycles)
         if int(dut.line_valid_o.value) and int(dut.line_ready_o.value):
+            if mid in first_beats:
+                monitor.first_beat(first_beats[mid], offsets)
             xs = [(int(dut.line_x_o.value) >> (16 * b)) & 0xFFFF for b in range(BINS)]
             if expected_line[mid] is not None:
                 assert xs == expected_line[mid], f"line pixel {mid}: {xs} != {expected_line[mid]}"
@@ -521,8 +711,20 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
                 assert xs == x, f"pixel {got} (index {p['index']}): {xs} != {x}"
             got += 1
         await RisingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
+    for _ in range(DRIFT_SETTLE_CYCLES):
+        await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    monitor.sample(cycles + DRIFT_SETTLE_CYCLES)
+    monitor.final()
     dut._log.info("%d pixels in %d views checked in %d cycles", got, len(views), cycles)
-    return views, accept_cycles
+    dut._log.info("drift: %d estimate changes seen over %d cycles, %d updates, cases %s",
+                  monitor.moves, monitor.cycles, sum(len(v) - 1 for v in drift_expect.estimates),
+                  {k: n for k, n in drift_tally.items() if n})
+    if drift is None:
+        assert drift_expect.estimate == [0] * BINS and len(drift_expect.offsets) == 1
+    await FallingEdge(dut.clk_i)
+    return views, accept_cycles, drift_tally
 
 
 @cocotb.test()
@@ -540,7 +742,7 @@ async def test_row_end_release(dut):
 @cocotb.test()
 async def test_throughput(dut):
     """With no stalls a pixel is taken every BINS cycles, plus two cycles on a view's first pixel."""
-    views, accept = await run_chain(dut, 100, 100, 20, VIEW_PIXELS)
+    views, accept, _ = await run_chain(dut, 100, 100, 20, VIEW_PIXELS)
     stream = [p for v in views for p in v["pixels"]]
     for k in range(1, len(stream)):
         gap = accept[k] - accept[k - 1]
@@ -582,7 +784,7 @@ async def test_blocks_back_to_back(dut):
     """Blocks and pixels back to back with no stall: a beat is taken every BINS cycles, or
     3 * BINS with charge sharing, plus two cycles on a view's first beat."""
     tally = block_tally()
-    views, accept = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally)
+    views, accept, _ = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally)
     stream = [p for v in views for p in v["pixels"]]
     checked = 0
     for k in range(1, len(stream)):
@@ -595,3 +797,70 @@ async def test_blocks_back_to_back(dut):
     blocks = sum(1 for p in stream if p.get("binned"))
     dut._log.info("%d gaps checked over %d beats, %d of them blocks", checked, len(stream), blocks)
     assert checked > len(stream) // 2 and blocks > len(stream) // 4
+
+
+# AIR-DRIFT TRACKING
+def missing_cases(tally, names):
+    return [name for name in names if not tally[name]]
+
+
+@cocotb.test()
+async def test_drift_on_and_off(dut):
+    """Pixel views with drift tracking on in one epoch and off in the other, every cause that
+    keeps a reference pixel from updating, clears with drift on and off, random stalls."""
+    _, _, tally = await run_chain(dut, 70, 70, 60, VIEW_PIXELS, drift=[(DRIFT_ON, 2), (0, 0)],
+                                  seed=10)
+    missing = missing_cases(tally, DRIFT_CASES)
+    assert not missing, f"drift cases never driven: {missing}"
+
+
+@cocotb.test()
+async def test_drift_shift_0_and_15(dut):
+    """DRIFT.SHIFT 0 in one epoch and 15 in the other."""
+    _, _, tally = await run_chain(dut, 80, 60, 50, VIEW_PIXELS, drift=[(DRIFT_ON, 0), (DRIFT_ON, 15)],
+                                  seed=20)
+    assert tally["updated"] > 50 and tally["copy"] == 50
+
+
+@cocotb.test()
+async def test_drift_charge_sharing(dut):
+    """Drift tracking on the log inputs of charge sharing, gains of both signs."""
+    clamps = {"top clamp": 0, "top value": 0, "bottom clamp": 0}
+    _, _, tally = await run_chain(dut, 80, 70, 40, VIEW_PIXELS, sharing=clamps,
+                                  drift=[(DRIFT_ON, 1), (DRIFT_ON, 6)], seed=30)
+    assert tally["updated"] > 20 and tally["starved bin"] > 0
+
+
+@cocotb.test()
+async def test_drift_blocks(dut):
+    """Blocks of every member count mixed with pixel views: only full blocks update, and a
+    padded or bad block never does."""
+    cases = block_tally()
+    _, _, tally = await run_chain(dut, 75, 65, 60, VIEW_PIXELS, blocks=cases,
+                                  drift=[(DRIFT_ON, 3), (DRIFT_ON, 0)], seed=40)
+    missing = missing_cases(tally, BLOCK_DRIFT_CASES)
+    assert not missing, f"block drift cases never driven: {missing}"
+
+
+@cocotb.test()
+async def test_drift_short_views_under_backpressure(dut):
+    """Views of one to four pixels, all in reference columns, with the output mostly stalled:
+    each first pixel waits behind the updates of the view before, and every view clears
+    or copies."""
+    _, _, tally = await run_chain(dut, 90, 25, 80, 4, drift=[(DRIFT_ON, 1), (DRIFT_ON, 4)],
+                                  clear_percent=40, seed=50)
+    assert tally["clear and copy"] > 10 and tally["copy"] == 80
+
+
+@cocotb.test()
+async def test_drift_back_to_back(dut):
+    """With drift tracking on and no stall a pixel is still taken every BINS cycles, plus two
+    cycles on a view's first pixel, in which its wait falls."""
+    views, accept, tally = await run_chain(dut, 100, 100, 20, VIEW_PIXELS,
+                                           drift=[(DRIFT_ON, 3), (DRIFT_ON, 0)], seed=60)
+    stream = [p for v in views for p in v["pixels"]]
+    for k in range(1, len(stream)):
+        gap = accept[k] - accept[k - 1]
+        want = BINS + (2 if stream[k]["view_first"] else 0)
+        assert gap == want, f"pixel {k} accepted {gap} cycles after the previous, expected {want}"
+    assert tally["updated"] > 10
