@@ -229,6 +229,11 @@ class Bench:
 
 
 async def bench_for(dut, seed):
+    # inputs are driven before the first edge, so that no assertion sees them unknown
+    dut.rst_ni.value = 0
+    for name in ("update_valid_i", "update_bin_i", "update_value_i", "update_shift_i",
+                 "start_valid_i", "start_clear_i", "start_copy_i"):
+        getattr(dut, name).value = 0
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     bench = Bench(dut, seed)
     await bench.reset()
