@@ -250,12 +250,14 @@ class DriftReads:
             self.positions = {}
         if REG_DRIFT_OFFSET <= addr < REG_DRIFT_OFFSET + 4 * bins:
             b = (addr - REG_DRIFT_OFFSET) // 4
-            words = self.history.offset_words(b)
+            values = [entry[1][b] for entry in self.history.offsets]  # one entry a view
+            word = offset_word
             current = offset_word(model.offsets[b])
             name = f"DRIFT_OFFSET[{b}]"
         elif REG_DRIFT_ESTIMATE <= addr < REG_DRIFT_ESTIMATE + 4 * bins:
             b = (addr - REG_DRIFT_ESTIMATE) // 4
-            words = self.history.estimate_words(b)
+            values = self.history.estimates[b]
+            word = estimate_word
             current = estimate_word(model.estimates[b])
             name = f"DRIFT_ESTIMATE[{b}]"
         else:
@@ -263,15 +265,17 @@ class DriftReads:
         data &= WORD
         if not model.in_flight and data != current:
             return f"{name} read 0x{data:08x} with no pixel in flight, model 0x{current:08x}"
+
+        # the earliest match at or after the last one, scanning only the entries since
         start = self.positions.get(addr, 0)
-        for position in range(start, len(words)):
-            if words[position] == data:
+        for position in range(start, len(values)):
+            if word(values[position]) == data:
                 self.positions[addr] = position
-                self.matched += position < len(words) - 1
+                self.matched += position < len(values) - 1
                 return None
-        seen = words[start:][-4:]
+        seen = [hex(word(v)) for v in values[max(start, len(values) - 4):]]
         return (f"{name} read 0x{data:08x} is no value of its sequence from entry {start} of "
-                f"{len(words)} (last values {[hex(w) for w in seen]})")
+                f"{len(values)} (last values {seen})")
 
 
 class Model:
