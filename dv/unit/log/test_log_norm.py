@@ -408,6 +408,7 @@ class DriftExpect:
         self.estimates = [[0] for _ in range(bins)]
         self.offsets = [tuple(self.offset)]
         self.copies = {}  # view number in the stream to its entry in offsets
+        self.starts = {}  # view number to each bin's entry in estimates at its first beat
 
     def levels(self, view, pixel, air, flux_ref, gains):
         """v per bin, None for a starved bin."""
@@ -443,6 +444,8 @@ class DriftExpect:
             self.offsets.append(tuple(self.offset))
             self.copies[number] = len(self.offsets) - 1
             tally["copy"] += 1
+        if on or view["pixels"][0]["drift_clear"]:
+            self.starts[number] = [len(values) - 1 for values in self.estimates]
         out = []
         for pixel, x in zip(view["pixels"], xs):
             padded = bool(pixel["flags"] >> FLAG_PADDED & 1)
@@ -518,14 +521,23 @@ class DriftMonitor:
                                        f"values {values[start:start + 4]} from entry {start} on")
             self.offset_at[b] = found
         self.cycles += 1
-        return offsets
+        return estimates, offsets
 
-    def first_beat(self, number, offsets):
-        """The first beat of view number leaves the log stage: its copy has been made."""
-        entry = self.expect.copies.get(number)
+    def first_beat(self, number, estimates, offsets):
+        """The first beat of view number leaves the log stage. If it cleared or copied, it did
+        so after every update before it, so the estimates hold that value or a later one, and
+        the offsets hold its own copy or a later one."""
+        expect = self.expect
+        starts = expect.starts.get(number)
+        if starts is not None:
+            for b, start in enumerate(starts):
+                assert estimates[b] in expect.estimates[b][start:], (
+                    f"view {number} left the log stage with estimate {b} at {estimates[b]}, before "
+                    f"the updates of the views ahead of it or its clear")
+        entry = expect.copies.get(number)
         if entry is None:
             return
-        later = self.expect.offsets[entry:]
+        later = expect.offsets[entry:]
         assert tuple(offsets) in later, (f"view {number} left the log stage with offsets {offsets}, "
                                          f"not its own {later[0]} or a later copy")
 
@@ -685,13 +697,13 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
             dut.in_valid_i.value = 0
         dut.out_ready_i.value = int(rng.randrange(100) < ready_percent)
         await ReadOnly()
-        offsets = monitor.sample(cycles)
+        estimates, offsets = monitor.sample(cycles)
         if int(dut.in_valid_i.value) and int(dut.in_ready_o.value):
             sent += 1
             accept_cycles.append(cycles)
         if int(dut.line_valid_o.value) and int(dut.line_ready_o.value):
             if mid in first_beats:
-                monitor.first_beat(first_beats[mid], offsets)
+                monitor.first_beat(first_beats[mid], estimates, offsets)
             xs = [(int(dut.line_x_o.value) >> (16 * b)) & 0xFFFF for b in range(BINS)]
             if expected_line[mid] is not None:
                 assert xs == expected_line[mid], f"line pixel {mid}: {xs} != {expected_line[mid]}"
