@@ -791,12 +791,9 @@ async def test_blocks(dut):
     assert not missing, f"block cases never driven: {missing}"
 
 
-@cocotb.test()
-async def test_blocks_back_to_back(dut):
-    """Blocks and pixels back to back with no stall: a beat is taken every BINS cycles, or
-    3 * BINS with charge sharing, plus two cycles on a view's first beat."""
-    tally = block_tally()
-    views, accept, _ = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally)
+def check_cadence(dut, views, accept):
+    """A beat is taken every BINS cycles, or 3 * BINS with charge sharing, plus two cycles on
+    a view's first beat; the first beat after a change of mode is not checked."""
     stream = [p for v in views for p in v["pixels"]]
     checked = 0
     for k in range(1, len(stream)):
@@ -809,6 +806,15 @@ async def test_blocks_back_to_back(dut):
     blocks = sum(1 for p in stream if p.get("binned"))
     dut._log.info("%d gaps checked over %d beats, %d of them blocks", checked, len(stream), blocks)
     assert checked > len(stream) // 2 and blocks > len(stream) // 4
+
+
+@cocotb.test()
+async def test_blocks_back_to_back(dut):
+    """Blocks and pixels back to back with no stall: a beat is taken every BINS cycles, or
+    3 * BINS with charge sharing, plus two cycles on a view's first beat."""
+    tally = block_tally()
+    views, accept, _ = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally)
+    check_cadence(dut, views, accept)
 
 
 # AIR-DRIFT TRACKING
@@ -876,3 +882,13 @@ async def test_drift_back_to_back(dut):
         want = BINS + (2 if stream[k]["view_first"] else 0)
         assert gap == want, f"pixel {k} accepted {gap} cycles after the previous, expected {want}"
     assert tally["updated"] > 10
+
+
+@cocotb.test()
+async def test_drift_blocks_back_to_back(dut):
+    """Blocks and pixels back to back with drift tracking on in both epochs: the same cadence
+    as without it."""
+    tally = block_tally()
+    views, accept, _ = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally,
+                                       drift=[(DRIFT_ON, 3), (DRIFT_ON, 0)], seed=70)
+    check_cadence(dut, views, accept)
