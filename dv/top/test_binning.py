@@ -3,6 +3,7 @@ import os
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import calibration as cal
 from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
@@ -10,14 +11,16 @@ from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_F
                               block_count, class_counts, differing, frame, full_list, layout_list,
                               mode_params)
 from calibration import AIR, BAD, MAP, RATE, Descriptor
+from drift_stimulus import DRIFT, MODE_DRIFT, drift_word, read_drift
 from neighbour_stimulus import (BUILD2, MODES, ModesMixin, build_config, view_by_number,
                                 views_out)
 from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, refused,
                              spread_counts, start_pending_list)
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS,
-                    LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
-                    PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT, TestbenchError)
+from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
+                    IRQ_STATUS, LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING,
+                    MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT,
+                    TestbenchError)
 from test_neighbour import check_mode_accuracy, record_predictions, wait_until
 from test_pileup import PileupSetup, PileupSoak
 from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
@@ -696,8 +699,9 @@ class BinningSetup(PileupSetup):
 
 
 class BinningSoak(PileupSoak):
-    """The pile-up soak with binning drawn in half of the lists. A list that changes the binning
-    enable without loading both AIR and MAP must be refused; others get AIR and MAP added."""
+    """The pile-up soak with binning drawn in half of the lists and drift tracking in most. A
+    list that changes the binning enable without loading both AIR and MAP must be refused;
+    others get AIR and MAP added."""
 
     def with_binning(self, plan, setup, valid):
         if plan is None:
@@ -755,16 +759,62 @@ class BinningSoak(PileupSoak):
         plan.params["modes"] = plan.params["modes"] & ~MODE_BINNING | keep
         return plan, index, change
 
+    def draw_drift(self):
+        """DRIFT.LEFT and RIGHT mostly small, sometimes 0 or past the row, and any shift."""
+        rng = self.rng
+
+        def columns():
+            roll = rng.random()
+            if roll < 0.15:
+                return 0
+            if roll < 0.25:
+                return rng.randint(8, 15)
+            return rng.randint(1, 4)
+
+        return columns(), columns(), rng.choice((0, 1, 2, 3, 4, 6, 9, 15))
+
     async def start(self, plan):
         if plan.name.endswith("with binning"):
             self.note("list with binning")
         elif plan.name.startswith("refused for binning"):
             self.note("refused for binning")
+        if "drift" not in plan.params:
+            on = self.rng.random() < 0.7
+            plan.params["modes"] = plan.params["modes"] & ~MODE_DRIFT | (MODE_DRIFT if on else 0)
+            plan.params["drift"] = self.draw_drift()
+            if on:
+                self.note("list with drift")
+        await self.tb.write(DRIFT, drift_word(*plan.params["drift"]))
         await super().start(plan)
+
+    async def checkpoint(self):
+        # The estimates are exact only once every view has left, so they are read here with the
+        # input stopped, ahead of the shared checkpoint.
+        tb = self.tb
+        self.feeding = False
+        await tb.wait_input_sent(limit=2_000_000)
+        await tb.cycles(self.timeout + EVENT_LAG + 16)
+        for _ in range(200_000):
+            if tb.model.drained():
+                break
+            await RisingEdge(tb.dut.clk_i)
+        await tb.cycles(EVENT_LAG + 8)
+        await read_drift(tb)
+        await super().checkpoint()
+
+    async def reads(self):
+        await super().reads()
+        if self.rng.random() < 0.3:
+            await self.tb.read(DRIFT)
+
+    async def wind_down(self):
+        await super().wind_down()
+        await read_drift(self.tb)
 
     def report(self):
         super().report()
         assert self.counts.get("list with binning"), "the soak committed no list with binning on"
+        assert self.counts.get("list with drift"), "the soak started no list with drift on"
         if not self.counts.get("refused for binning"):
             self.tb.log.warning("the soak drew no list refused for a binning change")
 
