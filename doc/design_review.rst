@@ -176,6 +176,20 @@ reports every named fault as caught.
        pixel, and otherwise waits behind the held pixels.
      - neighbour.mode_change_between_views, neighbour.row_wide,
        neighbour.last_row_flush, unit.neighbour.mode_changes
+   * - L2
+     - A list that loads AIR commits at header N + 1 while the last row of
+       view N is still upstream of the log unit. Clearing the drift
+       estimates at the commit changes the offset in the middle of view N.
+       With the queues full, the last reference pixel of view N updates the
+       estimate after the first pixel of view N + 1 has copied it, and with
+       an idle gap before, so the same input gives two outputs.
+     - data corruption, model mismatch
+     - Updates, the clear and the copy are made at the offset-subtract stage
+       in pixel order. The first pixel of a view waits there until every
+       earlier update has been applied, clears the estimates if its view is
+       the first of an epoch whose list loaded AIR, and then copies them.
+     - drift.air_reload_under_traffic, drift.back_to_back,
+       drift.mode_toggle_backpressure, drift.register_reads
    * - L3
      - List A after reset loads every table with pile-up correction off and
        no PILEUP table, and commits. List B enables pile-up correction and
