@@ -7,7 +7,7 @@ import calibration as cal
 from calibration import AIR, MAP, Descriptor
 from neighbour_stimulus import ModesMixin, compensate, q15, views_out
 from pileup_stimulus import CORNER, EDGE, pileup_descriptor
-from pmd_model import arith
+from pmd_model import DriftReads, arith
 from pmd_tb import MODE_CHARGE_SHARING, MODE_PILEUP, Stream, Testbench, TestbenchError
 
 MODE_BINNING = 1 << 2
@@ -465,6 +465,27 @@ class ReadLog:
 
     def stop(self):
         self.running = False
+
+
+class DriftWatch:
+    """Every read of DRIFT_OFFSET and DRIFT_ESTIMATE held against the model's drift history at
+    its place in the event order."""
+
+    def __init__(self, tb):
+        self.bins = tb.config.BINS
+        self.reads = DriftReads(tb.model)
+        self.failures = []
+        self.count = 0
+        tb.read_watchers.append(self)
+
+    def __call__(self, address, data, pslverr):
+        index = (address & 0xFFC) - DRIFT_OFFSET
+        if pslverr or not 0 <= index < 0x40 or index % 0x20 >= 4 * self.bins:
+            return
+        self.count += 1
+        message = self.reads.check(address, data)
+        if message is not None:
+            self.failures.append(message)
 
 
 def check_reads(reads, histories, what):

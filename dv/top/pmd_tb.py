@@ -171,6 +171,7 @@ class Testbench:
         self.write_log = []  # (cycle, address, data) of every completed write
         self.read_bursts = []  # (cycle, address) of every AR handshake
         self.hold_events = False  # keeps events from the model until the test releases them
+        self.read_watchers = []  # called with (address, data, pslverr) at each read's place
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -445,6 +446,9 @@ class Testbench:
                 model.commit_observed()
             elif kind == "reset":
                 model.reset()
+            if kind in ("read", "unchecked read"):
+                for watcher in self.read_watchers:
+                    watcher(*payload)
             self._check_model(cycle, kind)
         if idle:
             model.clock(idle_cycle)

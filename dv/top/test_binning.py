@@ -11,7 +11,8 @@ from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_F
                               block_count, class_counts, differing, frame, full_list, layout_list,
                               mode_params)
 from calibration import AIR, BAD, MAP, RATE, Descriptor
-from drift_stimulus import DRIFT, MODE_DRIFT, drift_word, read_drift
+from drift_stimulus import (DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, DriftWatch, drift_word,
+                            read_drift)
 from neighbour_stimulus import (BUILD2, MODES, ModesMixin, build_config, view_by_number,
                                 views_out)
 from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, refused,
@@ -759,6 +760,10 @@ class BinningSoak(PileupSoak):
         plan.params["modes"] = plan.params["modes"] & ~MODE_BINNING | keep
         return plan, index, change
 
+    def prepare(self):
+        super().prepare()
+        self.drift_watch = DriftWatch(self.tb)
+
     def draw_drift(self):
         """DRIFT.LEFT and RIGHT mostly small, sometimes 0 or past the row, and any shift."""
         rng = self.rng
@@ -803,8 +808,14 @@ class BinningSoak(PileupSoak):
         await super().checkpoint()
 
     async def reads(self):
+        # The estimates are predicted only with no pixel in flight. The watch holds the other
+        # reads against the model's history of them.
         await super().reads()
-        if self.rng.random() < 0.3:
+        rng = self.rng
+        for _ in range(rng.randint(1, 4)):
+            base = rng.choice((DRIFT_OFFSET, DRIFT_ESTIMATE))
+            await self.tb.read(base + 4 * rng.randrange(self.cfg.BINS))
+        if rng.random() < 0.3:
             await self.tb.read(DRIFT)
 
     async def wind_down(self):
@@ -815,6 +826,11 @@ class BinningSoak(PileupSoak):
         super().report()
         assert self.counts.get("list with binning"), "the soak committed no list with binning on"
         assert self.counts.get("list with drift"), "the soak started no list with drift on"
+        watch = self.drift_watch
+        self.tb.log.info("%d reads of the drift registers, %d inside the model's history",
+                         watch.count, watch.reads.matched)
+        assert not watch.failures, f"{len(watch.failures)} drift register reads off the model's " \
+            f"history, first: {watch.failures[0]}"
         if not self.counts.get("refused for binning"):
             self.tb.log.warning("the soak drew no list refused for a binning change")
 

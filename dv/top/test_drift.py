@@ -9,7 +9,7 @@ import calibration as cal
 from binning_stimulus import binned, frame
 from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_BINNING,
                             MODE_DRIFT, SUMMARY_NEW_CALIBRATION, SUMMARY_ROW_WIDE, DriftMixin,
-                            DriftReference, DriftTestbench, ReadLog, Scene, Sender, air_descriptor,
+                            DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene, Sender, air_descriptor,
                             check_reads, check_snapshots, compare_with_model, drift_params,
                             drift_word, epoch_of, full_list, layout_descriptors, read_drift,
                             reference_histories, report, signed_word)
@@ -42,6 +42,7 @@ class Bench:
     predicted: list
     ppv: int
     row: int
+    watch: DriftWatch
     snapshots: list = dataclasses.field(default_factory=list)
 
     async def commit(self, modes, drift, descriptors=(), tables=None, **changes):
@@ -74,10 +75,12 @@ class Bench:
         results = self.reference.replay(self.tb, self.sender.sent)
         failures, compared = compare_with_model(self.predicted, results)
         failures += check_snapshots(results, self.snapshots)
+        failures += self.watch.failures
         updates = sum(result.updates for result in results)
         self.tb.log.info("drift reference: %d views, %d units compared with the model, %d "
-                         "reference updates, %d idle reads of the drift registers", len(results),
-                         compared, updates, len(self.snapshots))
+                         "reference updates, %d idle reads of the drift registers, %d reads held "
+                         "against the model's history", len(results), compared, updates,
+                         len(self.snapshots), self.watch.count)
         report(self.tb, failures, "drift reference checks")
         assert compared > 0 and updates > 0
         return results
@@ -90,6 +93,7 @@ async def drift_bench(dut, seed, ppv=256, row=32, modes=MODE_DRIFT, drift=(2, 2,
     and MAP are laid out for blocks of rows of row pixels when binning is on."""
     config = build_config(dut)
     tb = testbench(dut, seed=seed, config=config, max_cycles=max_cycles)
+    watch = DriftWatch(tb)
     await tb.start()
     await tb.check_registers([BUILD0, BUILD1, BUILD2, MODES, ACTIVE_MODES, DRIFT, LOADED])
     await read_drift(tb)
@@ -105,7 +109,8 @@ async def drift_bench(dut, seed, ppv=256, row=32, modes=MODE_DRIFT, drift=(2, 2,
     reference = DriftReference(config)
     reference.commit(epoch_of(tables, params, pileup, loads_air=True))
     return Bench(tb, physical, tables, pileup, Scene(tb, physical, seed),
-                 Sender(tb, physical.flux_ref), reference, record_predictions(tb), ppv, row)
+                 Sender(tb, physical.flux_ref), reference, record_predictions(tb), ppv, row,
+                 watch)
 
 
 def differing(tb, first, second, count=None):
@@ -702,22 +707,13 @@ async def test_register_reads(dut):
     await tb.finish()
     bench.check()
     failures = check_reads(reads.reads, reference_histories(bench.reference), "specification")
-    failures += check_model_history(tb, reads.reads)
+    failures += bench.watch.failures
     distinct = len({data for _, _, data in reads.reads})
-    tb.log.info("%d reads during traffic, %d distinct values", len(reads.reads), distinct)
+    tb.log.info("%d reads during traffic, %d distinct values, %d reads inside the model's "
+                "history", len(reads.reads), distinct, bench.watch.reads.matched)
     report(tb, failures, "reads during traffic")
     assert len(reads.reads) > 200 and distinct > 20, "stimulus: too few reads saw the estimates move"
-
-
-def check_model_history(tb, reads):
-    """The reads against the model's own history of the drift registers."""
-    history = getattr(tb.model, "drift_history", None)
-    if history is None:
-        raise TestbenchError("the model keeps no history of the drift registers")
-    histories = {}
-    for address in {address for _, address, _ in reads}:
-        histories[address] = [value & 0xFFFFFFFF for value in history(address)]
-    return check_reads(reads, histories, "model")
+    assert bench.watch.reads.matched > 20, "stimulus: too few reads fell between two updates"
 
 
 # RESET
@@ -745,6 +741,7 @@ async def test_reset_under_traffic(dut):
     tb = DriftResetTestbench(dut, seed=seed, max_cycles=700_000)
     tb.check_first_rready = True
     config = tb.config
+    watch = DriftWatch(tb)
     await tb.start()
     cocotb.start_soon(hold_arready_in_reset(tb))
     physical = cal.make(config, seed, groups=2)
@@ -816,7 +813,7 @@ async def test_reset_under_traffic(dut):
     await read_drift(tb)
     await tb.finish()
     watcher.cancel()
-    report_resets(tb, failures)
+    report_resets(tb, failures + watch.failures)
 
 
 # THROUGHPUT
