@@ -340,6 +340,9 @@ class DriftReference:
         for unit in units:
             if unit.padded:
                 continue
+            if unit.values is None:
+                unit.x = [0xFFFF] * config.BINS
+                continue
             unit.x = [0xFFFF if v is None else arith.usat(arith.rnd(v - o, 8), 16)
                       for v, o in zip(unit.values, offsets)]
             reference = unit.column < left or unit.column >= unit.width - right
