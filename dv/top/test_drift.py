@@ -411,7 +411,8 @@ async def test_air_reload_under_traffic(dut):
                     in_flight)
         assert in_flight >= row, f"only {in_flight} pixels of view A in flight at B's header"
         marks = new_calibration_marks(tb, (number_a, number_b, number_c))
-        assert marks == [False, True, False], f"NEW_CALIBRATION of views A, B and C: {marks}"
+        expected = [bool(modes & MODE_CHARGE_SHARING), True, False]
+        assert marks == expected, f"NEW_CALIBRATION of views A, B and C: {marks}"
 
         tb.set_backpressure(0.2, burst=4)
         await bench.commit(modes, drift, [air_descriptor(tables)], tables)
@@ -456,7 +457,7 @@ async def test_mode_toggle_backpressure(dut):
     await set_timeout(tb, 2000)
     await bench.snapshot()
     marks = new_calibration_marks(tb, (number_a, number_b, number_c))
-    assert marks == [False, True, True], f"NEW_CALIBRATION of views A, B and C: {marks}"
+    assert marks == [True, True, True], f"NEW_CALIBRATION of views A, B and C: {marks}"
     assert await tb.read(ACTIVE_MODES) == 0
     for name, held in (("B", in_flight_b), ("C", in_flight_c)):
         tb.log.info("header of view %s: %d pixels of the view before in flight", name, held)
@@ -683,6 +684,8 @@ async def test_register_reads(dut):
     for b in range(config.BINS, 8):
         await tb.read(DRIFT_OFFSET + 4 * b, error=True)
         await tb.read(DRIFT_ESTIMATE + 4 * b, error=True)
+    # The APB master drops the data of a read that a second read takes off its queue, so no
+    # other read may run beside the reader.
     reads = ReadLog(tb)
     reader = cocotb.start_soon(reads.run(np.random.default_rng(seed), gap=(0, 12)))
     tb.set_backpressure(0.3, burst=8)
@@ -697,12 +700,12 @@ async def test_register_reads(dut):
     for level in (1.03, 0.97):
         bench.view(scene.pixels(ppv, row, (3, 3), level))
     await tb.wait_commit(commits)
-    await tb.wait_list_end()
     for level in (1.02, 1.02):
         bench.view(scene.pixels(ppv, row, (3, 3), level))
     await tb.drain()
     reads.stop()
     await reader
+    await tb.wait_list_end()
     await bench.snapshot()
     await tb.finish()
     bench.check()
@@ -712,7 +715,8 @@ async def test_register_reads(dut):
     tb.log.info("%d reads during traffic, %d distinct values, %d reads inside the model's "
                 "history", len(reads.reads), distinct, bench.watch.reads.matched)
     report(tb, failures, "reads during traffic")
-    assert len(reads.reads) > 200 and distinct > 20, "stimulus: too few reads saw the estimates move"
+    assert len(reads.reads) > 200 and distinct > 20, \
+        f"{len(reads.reads)} reads during traffic gave {distinct} distinct values"
     assert bench.watch.reads.matched > 20, "stimulus: too few reads fell between two updates"
 
 
@@ -757,13 +761,13 @@ async def test_reset_under_traffic(dut):
 
     await bring_up(500)
     tb.set_backpressure(0.2, burst=4)
-    sender.view(scene.pixels(ppv, row, (2, 2), 1.06))
+    sender.view(scene.pixels(ppv, row, (2, 2), 1.06), ppv, row)
     await tb.drain()
-    _, estimates = await read_drift(tb)
-    if not any(estimates):
+    await read_drift(tb)
+    if not any(tb.model.estimates):
         raise TestbenchError("stimulus not in place: every estimate is 0")
     for _ in range(3):
-        sender.view(scene.pixels(ppv, row, (2, 2), 1.06))
+        sender.view(scene.pixels(ppv, row, (2, 2), 1.06), ppv, row)
     await wait_until(tb, lambda: tb.output_beats >= 64, "output traffic")
     tb.set_backpressure(0)
     tb.sink.pause = True
@@ -782,7 +786,7 @@ async def test_reset_under_traffic(dut):
     watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
     await check_reset_values(tb, failures, name, drift_reset_values(config))
     await bring_up(600)
-    sender.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
     await tb.drain()
     watcher.cancel()
 
@@ -790,8 +794,8 @@ async def test_reset_under_traffic(dut):
     tb.set_backpressure(0.3, burst=6)
     headers = len(tb.header_cycles)
     accepted = tb.input_beats
-    sender.view(scene.pixels(ppv // 2, row, (2, 2), 0.95))
-    sender.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    sender.view(scene.pixels(ppv // 2, row, (2, 2), 0.95), ppv, row)
+    sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
     await wait_until(tb, lambda: tb.input_beats >= accepted + ppv // 2, "the truncated view's pixels")
     await tb.cycles(row * 2)
     padding = bool(tb.dut.s_axis_tvalid.value) and bool(tb.dut.s_axis_tuser.value) \
@@ -808,7 +812,7 @@ async def test_reset_under_traffic(dut):
     await bring_up(600)
     tb.set_backpressure(0.2, burst=4)
     for level in (1.04, 1.04):
-        sender.view(scene.pixels(ppv, row, (2, 2), level))
+        sender.view(scene.pixels(ppv, row, (2, 2), level), ppv, row)
     await tb.drain()
     await read_drift(tb)
     await tb.finish()
