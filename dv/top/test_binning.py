@@ -1,5 +1,6 @@
 import dataclasses
 import os
+import random
 
 import cocotb
 import numpy as np
@@ -761,12 +762,15 @@ class BinningSoak(PileupSoak):
         return plan, index, change
 
     def prepare(self):
+        # Drift draws come from a stream of their own, so that the schedule and every other
+        # draw stay as they were before drift was added.
         super().prepare()
+        self.drift_rng = random.Random(self.seed + 0xD81F7)
         self.drift_watch = DriftWatch(self.tb)
 
     def draw_drift(self):
         """DRIFT.LEFT and RIGHT mostly small, sometimes 0 or past the row, and any shift."""
-        rng = self.rng
+        rng = self.drift_rng
 
         def columns():
             roll = rng.random()
@@ -784,7 +788,7 @@ class BinningSoak(PileupSoak):
         elif plan.name.startswith("refused for binning"):
             self.note("refused for binning")
         if "drift" not in plan.params:
-            on = self.rng.random() < 0.7
+            on = self.drift_rng.random() < 0.7
             plan.params["modes"] = plan.params["modes"] & ~MODE_DRIFT | (MODE_DRIFT if on else 0)
             plan.params["drift"] = self.draw_drift()
             if on:
@@ -811,7 +815,7 @@ class BinningSoak(PileupSoak):
         # The estimates are predicted only with no pixel in flight. The watch holds the other
         # reads against the model's history of them.
         await super().reads()
-        rng = self.rng
+        rng = self.drift_rng
         for _ in range(rng.randint(1, 4)):
             base = rng.choice((DRIFT_OFFSET, DRIFT_ESTIMATE))
             await self.tb.read(base + 4 * rng.randrange(self.cfg.BINS))
