@@ -388,7 +388,6 @@ async def test_air_reload_under_traffic(dut):
     tb, scene = bench.tb, bench.scene
     bench.view(scene.pixels(ppv, row, (2, 2), 1.06))
     await bench.snapshot()
-    await set_timeout(tb, 20_000)
     hold = 2 * row
     stall = 3 * row * 3 * config.BINS
     air = dataclasses.replace(bench.tables, air=[[value + 150 for value in entry]
@@ -399,6 +398,7 @@ async def test_air_reload_under_traffic(dut):
             await bench.commit(modes, drift, tables=air)
         tables = air
         a, b, c = (scene.pixels(ppv, row, (2, 2), level) for level in (1.06, 0.98, 0.98))
+        await set_timeout(tb, 20_000)
         tb.set_backpressure(0.4, burst=12)
         number_a = bench.view(a[:-hold])
         await tb.wait_input_sent()
@@ -406,6 +406,8 @@ async def test_air_reload_under_traffic(dut):
         number_b, in_flight = await hand_over(bench, a[-hold:], b, stall)
         number_c = bench.view(c)
         await tb.wait_list_end()
+        await tb.wait_input_sent()
+        await set_timeout(tb, 2000)
         await bench.snapshot()
         tb.log.info("MODES 0x%x: %d pixels of view A in flight at the header of view B", modes,
                     in_flight)
@@ -418,7 +420,6 @@ async def test_air_reload_under_traffic(dut):
         await bench.commit(modes, drift, [air_descriptor(tables)], tables)
         pairs += [(number_b, bench.view(b)), (number_c, bench.view(c))]
         await bench.snapshot()
-    await set_timeout(tb, 2000)
     await tb.finish()
     bench.check()
     assert_equal_views(tb, pairs, "the first view of an epoch that loaded AIR starts from 0")
