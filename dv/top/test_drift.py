@@ -854,7 +854,9 @@ def judge_throughput(tb, name, modes, degree, pixels, cycles, bound):
     failures = [f"{name}: {cycles} cycles ({cycles / pixels:.4f} a pixel) at the {where}, limit "
                 f"{limit}" for where, cycles in (("input", cycles_in), ("output", cycles_out))
                 if cycles > limit]
-    line = (f"{name} degree {degree} modes {modes} cycles_per_pixel {cycles_in / pixels:.4f} "
+    flags = " ".join(f"{label} {int(bool(modes & bit))}" for bit, label in (
+        (MODE_CHARGE_SHARING, "charge_sharing"), (MODE_PILEUP, "pileup"), (MODE_BINNING, "binning")))
+    line = (f"degree {degree} drift 1 {flags} cycles_per_pixel {cycles_in / pixels:.4f} "
             f"output_cycles_per_pixel {cycles_out / pixels:.4f} limit {limit / pixels:.4f}\n")
     return failures, line
 
