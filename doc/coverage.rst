@@ -19,8 +19,8 @@ still run in ``make test`` on the simulator, but CI no longer runs them on Veril
 ``make coverage COVERAGE_LIST=ci`` measures the whole CI list, and ``make coverage-select`` then
 rewrites ``dv/coverage_skip.txt`` from its run folders: it keeps the runs that hit the most points
 for their cost until every point is hit, and drops any kept run that the later ones make
-redundant. A run that is not named in the file is measured, so new runs (those of
-``dv/top/tests_binning.mk`` among them) join the short list as they are added. A change of the RTL
+redundant. A run that is not named in the file is measured, so new runs join the short list as
+they are added. A change of the RTL
 or the tests can leave a point that only a skipped run reaches, and the report then fails on it,
 so the selection is made again after such a change. ``make coverage COVERAGE_LIST=full`` measures the CI list and
 the full list together, as ``make regression`` runs them. The runs start longest first, by the
