@@ -1,21 +1,35 @@
 [tasks]
 order
 members
+flight
 latency
+cover
 
 [options]
-mode prove
+order: mode prove
+members: mode prove
+flight: mode prove
+latency: mode prove
+cover: mode cover
+cover: depth 30
 order: depth 2
 members: depth 2
-latency: depth 26
+flight: depth 2
+latency: depth 2
 
 [engines]
-smtbmc yices
+order: smtbmc yices
+members: smtbmc yices
+flight: smtbmc yices
+latency: smtbmc yices
+cover: smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=3'b001 --top pmd_binning_queue_formal
-members: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=3'b010 --top pmd_binning_queue_formal
-latency: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=3'b100 --top pmd_binning_queue_formal
+order: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0001 --top pmd_binning_queue_formal
+cover: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 --top pmd_binning_queue_formal
+members: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0010 --top pmd_binning_queue_formal
+flight: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b1000 --top pmd_binning_queue_formal
+latency: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
 prep -top pmd_binning_queue_formal
 
 [files]

@@ -6,7 +6,7 @@ module pmd_binning_queue_formal
     parameter int unsigned STALL_MAX      = 3,
     parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
     parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
-    parameter logic [2:0]  CHECKS         = 3'b111  // latency, members and order
+    parameter logic [3:0]  CHECKS         = 4'b1111  // in-flight count, latency, members and order
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -548,11 +548,10 @@ module pmd_binning_queue_formal
   always_comb begin
     members_after = '0;
     for (int k = RING - 1; k >= 0; k--) begin
-      members_after[k] = members_after[k+1];
-      if (ORDER_W'(k) < outstanding) begin
-        members_after[k][ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] =
-            members_after[k+1][ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] +
-            FLIGHT_W'(ring_q[RING_W'(out_order_q+ORDER_W'(k))].members);
+      for (int unsigned e = 0; e < 2; e++) begin
+        members_after[k][e] = members_after[k+1][e] +
+            ((ORDER_W'(k) < outstanding && ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch == 1'(e)) ?
+             FLIGHT_W'(ring_q[RING_W'(out_order_q+ORDER_W'(k))].members) : '0);
       end
     end
   end
@@ -560,6 +559,56 @@ module pmd_binning_queue_formal
   // BOUNDS
   localparam logic [AGE_W-1:0] LATENCY_BOUND =
       AGE_W'(LATENCY_BASE + times(LATENCY_STALLS, STALL_MAX));
+
+  // LEAVING TIMES
+  // For every due beat, in output order, the latest cycle from now in which it can leave. The
+  // output register leaves within R - S cycles, where S counts its stalls so far, and every later
+  // beat within R + 1 cycles of the one before or R cycles after it is loaded. A block register
+  // lands now, the sum stage in the next cycle and a flush block two cycles after its issue. A
+  // flush block issues one cycle after the one before and once an output has freed its place.
+  localparam int unsigned TIME_W = 8;
+  localparam logic [TIME_W-1:0] STALLS = TIME_W'(STALL_MAX);
+
+  logic [SLOTS-1:0][TIME_W-1:0] leave;
+  logic [TIME_W-1:0]            beat_leave;
+
+  function automatic logic [TIME_W-1:0] later_of(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    logic [TIME_W-1:0] stalls_left;
+    logic [TIME_W-1:0] issue_time;
+    logic [TIME_W-1:0] free_time;
+    logic [PLACE_COUNT_W:0] places;
+    logic [PLACE_COUNT_W:0] stored;
+    leave       = '0;
+    issue_time  = '0;
+    stored      = (PLACE_COUNT_W + 1)'(u_binning.stored_q);
+    places      = stored + (PLACE_COUNT_W + 1)'(u_binning.block_valid_q) +
+        (PLACE_COUNT_W + 1)'(u_binning.issue_valid_q);
+    stalls_left = STALLS - TIME_W'(stall_run_q);
+    for (int unsigned q = 0; q < SLOTS; q++) begin
+      if (q == 0 && 32'(stored) > 0) begin
+        leave[q] = stalls_left;
+      end else if (32'(stored) > q) begin
+        leave[q] = leave[q-1] + STALLS + 1'b1;
+      end else if (32'(stored) == q && u_binning.block_valid_q) begin
+        leave[q] = later_of((q == 0) ? '0 : leave[q-1] + STALLS + 1'b1, STALLS + 1'b1);
+      end else if (32'(places) == q + 1 && u_binning.issue_valid_q) begin
+        leave[q] = later_of((q == 0) ? '0 : leave[q-1] + STALLS + 2'd1, STALLS + 2'd2);
+      end else if (32'(places) <= q) begin
+        free_time = (q >= PLACES) ? leave[(q>=PLACES)?q-PLACES:0] + 1'b1 : '0;
+        if (32'(places) == q) begin
+          issue_time = free_time;
+        end else begin
+          issue_time = later_of(issue_time + 1'b1, free_time);
+        end
+        leave[q] = later_of((q == 0) ? '0 : leave[q-1] + STALLS + 1'b1, issue_time + STALLS + 2'd3);
+      end
+    end
+    beat_leave = leave[beat_order_q-out_order_q];
+  end
 
   // INVARIANTS
   // They tie the harness's due beats and input position to the registers of the unit, so that
@@ -592,7 +641,7 @@ module pmd_binning_queue_formal
             assert (slot[s].wide == ring_q[slot_position[s]].wide);
             assert (slot[s].bad == ring_q[slot_position[s]].bad);
             assert (slot[s].flags == ring_q[slot_position[s]].flags);
-          end else if (CHECKS[1]) begin
+          end else if (CHECKS[1] || CHECKS[3]) begin
             assert (slot[s].entered == ring_q[slot_position[s]].members);
           end
         end
@@ -652,9 +701,18 @@ module pmd_binning_queue_formal
       if (beat_watching_q) begin
         assert (beat_order_q - out_order_q < outstanding);
       end
+      if (CHECKS[2]) begin
+        assert (32'(stall_run_q) <= STALL_MAX);
+        if (stall_run_q != '0) begin
+          assert (u_binning.out_valid_q);
+        end
+        if (beat_watching_q) begin
+          assert (TIME_W'(age_q) + beat_leave < TIME_W'(LATENCY_BOUND));
+        end
+      end
 
-      // members, row RAM and in-flight counts
-      if (CHECKS[1]) begin
+      // members and row RAM
+      if (CHECKS[1] || CHECKS[3]) begin
         if (view_binned) begin
           if (column_q[0]) begin
             assert (u_binning.acc_q.entered == 2'd1);
@@ -668,28 +726,19 @@ module pmd_binning_queue_formal
             end
           end
         end
-        for (int unsigned e = 0; e < 2; e++) begin
-          assert (flight_q[e] == members_after[0][e] + open_flight[e]);
-        end
         for (int unsigned k = 0; k < RING; k++) begin
           if (ORDER_W'(k) < outstanding) begin
             assert (ring_q[RING_W'(out_order_q+ORDER_W'(k))].binned ?
                     ring_q[RING_W'(out_order_q+ORDER_W'(k))].members <= MEMBER_W'(4) :
                     ring_q[RING_W'(out_order_q+ORDER_W'(k))].members == MEMBER_W'(1));
-            if (ring_q[RING_W'(out_order_q+ORDER_W'(k))].binned &&
+            if (CHECKS[1] && ring_q[RING_W'(out_order_q+ORDER_W'(k))].binned &&
                 ring_q[RING_W'(out_order_q+ORDER_W'(k))].view_last) begin
               assert (ring_q[RING_W'(out_order_q+ORDER_W'(k))].prior +
                       COUNT_W'(ring_q[RING_W'(out_order_q+ORDER_W'(k))].members) ==
                       ring_q[RING_W'(out_order_q+ORDER_W'(k))].pixels);
             end
           end
-          if (ORDER_W'(k) < outstanding && ring_q[RING_W'(out_order_q+ORDER_W'(k))].view_last) begin
-            assert (taken_q[ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] -
-                    ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch_taken ==
-                    members_after[k+1][ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] +
-                    open_flight[ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch]);
-          end
-          if (ORDER_W'(k) + 1'b1 < outstanding &&
+          if (CHECKS[1] && ORDER_W'(k) + 1'b1 < outstanding &&
               ring_q[RING_W'(out_order_q+ORDER_W'(k)+1'b1)].binned) begin
             assert (ring_q[RING_W'(out_order_q+ORDER_W'(k)+1'b1)].prior ==
                     (ring_q[RING_W'(out_order_q+ORDER_W'(k))].view_last ? '0 :
@@ -697,6 +746,10 @@ module pmd_binning_queue_formal
                      COUNT_W'(ring_q[RING_W'(out_order_q+ORDER_W'(k))].members)));
           end
         end
+      end
+
+      // output view's members
+      if (CHECKS[1]) begin
         if (outstanding == '0) begin
           if (view_first) begin
             assert (out_members_q == '0);
@@ -712,6 +765,21 @@ module pmd_binning_queue_formal
             assert (view_binned);
             assert (ring_q[RING_W'(due_q-1'b1)].prior +
                     COUNT_W'(ring_q[RING_W'(due_q-1'b1)].members) == closed_members);
+          end
+        end
+      end
+
+      // in-flight counts
+      if (CHECKS[3]) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          assert (flight_q[e] == members_after[0][e] + open_flight[e]);
+        end
+        for (int unsigned k = 0; k < RING; k++) begin
+          if (ORDER_W'(k) < outstanding && ring_q[RING_W'(out_order_q+ORDER_W'(k))].view_last) begin
+            assert (taken_q[ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] -
+                    ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch_taken ==
+                    members_after[k+1][ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch] +
+                    open_flight[ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch]);
           end
         end
       end
@@ -743,14 +811,19 @@ module pmd_binning_queue_formal
 
       if (CHECKS[1]) begin
         // every block takes the frame positions inside it, and a view's blocks take its pixels
-        for (int unsigned e = 0; e < 2; e++) begin
-          assert (!flight_q[e][FLIGHT_W-1]);
-        end
         if (out_taken && head.binned) begin
           assert (entered == head.members);
           if (head.view_last) begin
             assert (out_members_q + COUNT_W'(entered) == head.pixels);
           end
+        end
+      end
+
+      if (CHECKS[3]) begin
+        // the in-flight count of an epoch is never negative, and at the end of a view it holds
+        // only the pixels of that epoch taken since the view's last pixel
+        for (int unsigned e = 0; e < 2; e++) begin
+          assert (!flight_q[e][FLIGHT_W-1]);
         end
         if (out_taken && head.view_last) begin
           assert (flight[head.epoch] == taken[head.epoch] - head.epoch_taken);
@@ -760,6 +833,16 @@ module pmd_binning_queue_formal
       if (CHECKS[2] && beat_watching_q) begin
         assert (age_q < LATENCY_BOUND);
       end
+    end
+  end
+
+  // REACHED CASES
+  always_comb begin
+    if (started_q && rst_ni) begin
+      cover (out_taken && head.binned && head.view_last && head.index == PIX_W'(3) &&
+             head.pixels == COUNT_W'(7));
+      cover (out_taken && head.binned && head.members == '0);
+      cover (held == ORDER_W'(PLACES + PAIRS));
     end
   end
 
