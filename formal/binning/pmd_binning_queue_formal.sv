@@ -843,6 +843,7 @@ module pmd_binning_queue_formal
              head.pixels == COUNT_W'(7));
       cover (out_taken && head.binned && head.members == '0);
       cover (held == ORDER_W'(PLACES + PAIRS));
+      cover (beat_out && age_q == AGE_W'(15));
     end
   end
 
