@@ -217,20 +217,46 @@ of one job side by side.
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
      - 10 and 25
-   * - ``binning`` (order, members, latency, latency_row8)
+   * - ``binning_queue`` (order, order_row8)
      - pmd_binning
-     - the beats of every view leave after those of the view before, with the view's epoch and
-       binned bit, indices from 0 and the view's last beat at index BW x BH - 1 (binned) or
-       PPV - 1 (unbinned); a block is at a row end exactly when C = BW - 1; an unbinned pixel
-       leaves with its own tag; no beat leaves before it is due; the members that entered a
-       block are the positions of the block inside the frame and the view, they add up to PPV,
-       and the harness's in-flight count of the epoch is never negative and, when the view's
-       last beat leaves, equals the pixels of that epoch taken since the view's last pixel; a
-       beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is due, 23
-       at ROW_MAX 4 and 31 at ROW_MAX 8
-     - as ``binning`` (wait), ROW_MAX 8 for ``latency_row8`` only
-     - abc bmc3, bounded, depth 11 (order), 9 (members), 34 (latency) and 40 (latency_row8)
-     - 106, 22, 64 and 36
+     - every beat leaves only once it is due and in the order in which beats become due: block
+       (R, C) of a binned view with index R x BW + C, a row end exactly when C = BW - 1 and the
+       view's last bit on block BW x BH - 1, an unbinned pixel with its own tag, and every beat
+       with the epoch and binned bit of its view, so exactly one beat leaves for every block
+     - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
+     - smtbmc (bitwuzla), induction depth 2, unbounded
+     - 9 and 19
+   * - ``binning_queue`` (members, members_row8)
+     - pmd_binning
+     - the members that a block takes are exactly its frame positions inside the row and before
+       the view's last pixel, and the members of a view's blocks add up to its pixels, so every
+       pixel of the view falls into exactly one block
+     - as ``binning_queue`` (order)
+     - smtbmc (bitwuzla), induction depth 2, unbounded
+     - 7 and 26
+   * - ``binning_queue`` (flight, flight_row8)
+     - pmd_binning
+     - the harness's in-flight count of each epoch is never negative and, when a view's last
+       beat leaves, equals the pixels of that epoch taken since the view's last pixel
+     - as ``binning_queue`` (order)
+     - smtbmc (bitwuzla), induction depth 2, unbounded
+     - 33 and 80
+   * - ``binning_queue`` (latency, latency_row8)
+     - pmd_binning
+     - with the output stalled at most R cycles in a row and the binning mode changing between
+       views, a beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is
+       due, 23 at ROW_MAX 4 and 31 at ROW_MAX 8
+     - as ``binning_queue`` (order)
+     - smtbmc (bitwuzla), induction depth 2, unbounded
+     - 6 and 19
+   * - ``binning_queue`` (cover)
+     - pmd_binning
+     - the last block of the worked example of the specification (W = 3, PPV = 7) leaves, a
+       block with no member leaves, and six beats are due at once (four places and two flush
+       blocks)
+     - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
+     - smtbmc cover, depth 30
+     - 77
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
@@ -277,8 +303,11 @@ because their 471 s of one core would lengthen CI on two cores, and the mutant r
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
-The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own seven jobs
-(``make formal-binning.order`` and the other six), 108 s in all.
+The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own jobs,
+then seven with the bounded tasks since replaced by ``binning_queue`` (108 s in all). The
+``binning_queue`` tasks were timed in one ``make -j2`` run of their own nine jobs
+(``make formal-binning_queue.order`` and the other eight), 159 s in all, with other jobs on the
+machine.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -291,17 +320,37 @@ up the stall allowance, an output handshake moves every pixel behind it up one p
 cycle without an output pixel always issues, writes or lands a step. The proof then needs only
 that the potential fits within the bound when the wait starts or the pixel becomes due.
 
-The binning harness follows one view, chosen freely at its first pixel, from its input to its
-last beat. It counts the views that entered before it and have not yet ended at the output, so
-the beats of the watched view are those that leave once that count is zero. For each of them it
-keeps the index it expects, the block column and the frame position of the block's first
-member, and from these the members that lie inside the frame and before the view's last pixel.
-The harness also counts the beats that are due, independently of the unit: an unbinned pixel at
-its handshake, a block at the handshake of the pixel in an odd row that closes its column pair,
-and every block still open at the handshake of the view's last pixel. The latency task follows
-one due beat, chosen freely among those that become due in a cycle, by its place in output
-order. Its in-flight count per epoch adds one for every pixel taken, the unit's merge delta and
-minus one for every beat out.
+The ``binning`` harness of the wait and cover tasks follows one view, chosen freely at its
+first pixel, from its input to its last beat. It counts the views that entered before it and have
+not yet ended at the output, so the beats of the watched view are those that leave once that
+count is zero. For each of them it keeps the index it expects, the block column and the frame
+position of the block's first member, and from these the members that lie inside the frame and
+before the view's last pixel. Its in-flight count per epoch adds one for every pixel taken, the
+unit's merge delta and minus one for every beat out.
+
+The ``binning_queue`` proofs close by induction because their harness keeps a queue of every
+beat that is due, in the order in which beats become due, built from the input stream and the
+block geometry alone: an unbinned pixel at its handshake, a block at the handshake of the pixel
+in an odd row that closes its column pair, and every block still open at the handshake of the
+view's last pixel. Each entry holds the beat's index, row end and last bits, epoch and binned
+bit, the tag of an unbinned pixel, the frame positions of a block that lie before the view's last
+pixel, the pixels of the view in the blocks before it, and the pixels of the epoch taken up to
+the view's last pixel. The harness lists the beats that the unit holds in output order (output
+register, skid from its read pointer, block register, sum stage, and the flush blocks still to
+issue with their members read from the row RAM) and asserts that there are as many as the queue
+holds and that each matches its entry. Helper invariants tie the input position to the unit's
+column and row parity, pair, last pair, block index and epoch, the member counts in the row RAM
+to the open block row, the queue's entries of one view to one another, and the in-flight count
+to the members of the due beats and of the open blocks.
+
+The latency task follows one due beat, chosen freely among those that become due in a cycle, by
+its place in output order. For every due beat the harness computes the latest cycle from now in
+which it can leave. The output register leaves within R - S cycles, where S counts its stalls
+so far, and every later beat within R + 1 cycles of the one before or R cycles after it is
+loaded. A beat in the block register lands now, one in the sum stage in the next cycle, and a
+flush block two cycles after its issue, which comes one cycle after the flush block before and
+once an output has freed a place. The harness asserts that the watched beat's age plus its
+leaving time stays below the bound, and this is proved with the other invariants.
 
 The ``table_copy`` proof compares two builds of one harness that holds the four units on the
 table write bus, one that passes every copy bit on and one that clears the copy bit of a write to
@@ -349,9 +398,9 @@ the specification places on the environment or that the register file enforces.
   stalled for at most R = 3 or R = 7 cycles in a row. A pixel with charge sharing is due at the
   handshake of pixel p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and
   any other pixel at its own handshake.
-* The ``binning`` proofs hold reset only in the first cycle and draw every view's ROW_PIXELS
-  (1 to ROW_MAX), epoch and wide bit with its first pixel, and its length (1 to PIXELS_MAX) with
-  its last. Row ends follow from ROW_PIXELS and are set on the view's last pixel, and a wide
+* The ``binning`` and ``binning_queue`` proofs hold reset only in the first cycle and draw every
+  view's ROW_PIXELS (1 to ROW_MAX), epoch and wide bit with its first pixel, and its length (1 to
+  PIXELS_MAX) with its last. Row ends follow from ROW_PIXELS and are set on the view's last pixel, and a wide
   view's row ends are free. The BINNING bit of an epoch holds while a view of that epoch is open
   or waits at the input and while the harness's in-flight count of the epoch is not zero, and is
   free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. The
@@ -439,22 +488,27 @@ Limits
   in simulation against the longest output stall seen so far, with bounds written for every
   build. They are looser than the proved values at BINS 2 and were only checked by the test
   runs.
-* Only the input wait of the binning unit is proved unbounded. The order, members and latency
-  tasks are bounded, at depths of 11, 9 and 34 (40 at ROW_MAX 8) cycles from reset, which hold
-  short views only. The worked example of the specification (W = 3, PPV = 7) ends at step 11 of
-  the cover task, so the members task does not reach its last beat. Under pdr each of the three
-  ran for 7 to 15 minutes at PIXELS_MAX 8 and 16 without an answer. In that time pdr proved 9 of
-  the 16 order assertions (among them the epoch, the binned bit and the unbinned pixel's tag),
-  none of the members assertions and not the latency bound. No helper invariants for
-  k-induction were written.
-* The order and members tasks run at ROW_MAX 4 and PIXELS_MAX 8 only. The pair of the
-  neighbour unit and the binning unit is not proved. The block flags (PADDED, REPLACED, SATURATED, STARVED and the
-  bad bit), the good-member count and the sums are not part of the proofs.
+* The ``binning_queue`` proofs run at ROW_MAX 4 with PIXELS_MAX 8 and at ROW_MAX 8 with
+  PIXELS_MAX 16, so they hold views of every length up to PIXELS_MAX at those sizes. In an
+  earlier run of the same targets with yices in place of bitwuzla, ``order``, ``members``,
+  ``flight``, ``latency``, ``order_row8``, ``members_row8`` and ``latency_row8`` took 8, 41, 438,
+  13, 87, 164 and 111 s, so the engine matters more than the size.
+* The ``binning_queue`` harness reads the registers of the unit, its skid and the flop model of
+  its row RAM by name, and takes the member count of a row RAM word at a fixed bit offset of
+  the unit's partial sums. A rename stops it at elaboration, a change of that layout makes it
+  read the wrong bits, and a build with ``PMD_MACROS`` is not covered.
+* The latency bound of ``binning_queue`` was not tried lower. Its cover task reaches a beat that
+  leaves 15 cycles after it is due, against the 23 proved at ROW_MAX 4.
+* The pair of the neighbour unit and the binning unit is not proved, so no proof ties the
+  input rules of the binning harnesses to the neighbour unit's output. The block flags (PADDED,
+  REPLACED, SATURATED, STARVED and the bad bit), the good-member count and the sums are not
+  part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
   fails and one of 11 cycles passes, and 7 to 10 were not tried.
-* Every ``binning`` property has its concurrent twin at the end of pmd_binning, so every
-  simulation checks it: ``unbinned_tag_kept``, ``beat_index_of_view``, ``block_row_end``,
-  ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``, ``block_members_exact``,
+* Every ``binning`` and ``binning_queue`` property has its concurrent twin at the end of
+  pmd_binning, so every simulation checks it: ``unbinned_tag_kept``, ``beat_index_of_view``,
+  ``block_row_end``, ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``,
+  ``last_block_index``, ``block_members_exact``, ``block_members_entered``,
   ``flight_not_negative``, ``flight_at_view_end``, ``latency_after_due`` and
   ``input_wait_bounded``. The members twin compares the count of each block's members, as the
   harness does, not which positions the unit summed. The latency twin takes R as the longest

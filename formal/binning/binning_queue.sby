@@ -5,35 +5,18 @@ flight
 latency
 order_row8
 members_row8
+flight_row8
 latency_row8
 cover
 
 [options]
-order: mode prove
-order_row8: mode prove
-members: mode prove
-members_row8: mode prove
-flight: mode prove
-latency: mode prove
-latency_row8: mode prove
+~cover: mode prove
+~cover: depth 2
 cover: mode cover
 cover: depth 30
-order: depth 2
-order_row8: depth 2
-members: depth 2
-members_row8: depth 2
-flight: depth 2
-latency: depth 2
-latency_row8: depth 2
 
 [engines]
-order: smtbmc yices
-order_row8: smtbmc yices
-members: smtbmc yices
-members_row8: smtbmc yices
-flight: smtbmc yices
-latency: smtbmc yices
-latency_row8: smtbmc yices
+~cover: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -43,6 +26,7 @@ cover: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 
 members: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0010 --top pmd_binning_queue_formal
 members_row8: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0010 --top pmd_binning_queue_formal
 flight: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b1000 --top pmd_binning_queue_formal
+flight_row8: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b1000 --top pmd_binning_queue_formal
 latency: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
 latency_row8: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
 prep -top pmd_binning_queue_formal

@@ -1,4 +1,4 @@
-// Formal harness: block order, members, in-flight count and latency of the binning unit, closed by induction.
+// Formal harness: block order, members, in-flight count and latency of the binning unit.
 module pmd_binning_queue_formal
   import pmd_pkg::*;
 #(
@@ -174,7 +174,7 @@ module pmd_binning_queue_formal
     end
   end
 
-  // frame positions of block column c of the pixel's block row, prior the given count
+  // frame positions of block column c of the pixel's block row, before the given count
   function automatic logic [MEMBER_W-1:0] block_members(logic [WIDTH_W-1:0] width,
                                                         logic [COUNT_W-1:0] base,
                                                         logic [COUNT_W-1:0] block_column,
@@ -542,7 +542,7 @@ module pmd_binning_queue_formal
   end
 
   // DUE BEATS IN ORDER
-  // Sums over the due beats after position k of the members of each epoch.
+  // Members of each epoch in the due beats from position k on.
   logic [RING:0][1:0][FLIGHT_W-1:0] members_after;
 
   always_comb begin
