@@ -257,6 +257,15 @@ of one job side by side.
      - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
      - 77
+   * - ``binning_pair`` (order, cover), in ``formal/binning/long`` and outside CI
+     - pmd_neighbour and pmd_binning, the neighbour's output feeding the binning unit
+     - beats leave the pair view by view in input order, each view's beats with consecutive
+       indices from 0, the view's epoch and binned bit, a binned view's row ends at C = BW - 1
+       and its last bit on block BW x BH - 1, so every block leaves exactly once; the cover
+       task reaches a binned view of four blocks that leaves completely
+     - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3
+     - smtbmc (bitwuzla), bounded, depth 14; cover (yices), depth 24
+     - 226 and 187
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
@@ -406,6 +415,10 @@ the specification places on the environment or that the register file enforces.
   free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. The
   input holds a pixel until the handshake, and the output may be stalled for at most R = 3
   cycles in a row.
+* The ``binning_pair`` check drives the neighbour unit as the neighbour proofs do, with free
+  parameters, selects, table writes, flags, starved bits and counts. The neighbour's output
+  feeds the binning unit directly, and the binning unit's output may be stalled for at most
+  R = 3 cycles in a row.
 * The ``ingress_progress`` proof holds reset only in the first cycle. A beat is held with its
   TUSER and data until the handshake, as AXI4-Stream requires, and the rate corrector and the
   packer each stall a valid output for at most R = 3 cycles in a row. Admit, the header hold,
@@ -499,10 +512,15 @@ Limits
   read the wrong bits, and a build with ``PMD_MACROS`` is not covered.
 * The latency bound of ``binning_queue`` was not tried lower. Its cover task reaches a beat that
   leaves 15 cycles after it is due, against the 23 proved at ROW_MAX 4.
-* The pair of the neighbour unit and the binning unit is not proved, so no proof ties the
-  input rules of the binning harnesses to the neighbour unit's output. The block flags (PADDED,
-  REPLACED, SATURATED, STARVED and the bad bit), the good-member count and the sums are not
-  part of the proofs.
+* The pair of the neighbour unit and the binning unit is checked to a depth of 14 cycles
+  from reset only (``binning_pair``, in ``make formal-long``), which holds a few short views and
+  the binned view of four blocks that its cover task reaches at step 13. A depth of 16 had not
+  finished after 8 minutes, on bitwuzla or yices. Its harness holds the modes
+  of both epochs while any view is open or still has beats inside the pair, and lets at most
+  seven views be inside at once, both narrower than the specification. No unbounded proof ties
+  the input rules of the binning harnesses to the neighbour unit's output. The block flags
+  (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count and the sums are
+  not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
   fails and one of 11 cycles passes, and 7 to 10 were not tried.
 * Every ``binning`` and ``binning_queue`` property has its concurrent twin at the end of
