@@ -512,15 +512,16 @@ Limits
   read the wrong bits, and a build with ``PMD_MACROS`` is not covered.
 * The latency bound of ``binning_queue`` was not tried lower. Its cover task reaches a beat that
   leaves 15 cycles after it is due, against the 23 proved at ROW_MAX 4.
-* The pair of the neighbour unit and the binning unit is checked to a depth of 14 cycles
-  from reset only (``binning_pair``, in ``make formal-long``), which holds a few short views and
-  the binned view of four blocks that its cover task reaches at step 13. A depth of 16 had not
-  finished after 8 minutes, on bitwuzla or yices. Its harness holds the modes
-  of both epochs while any view is open or still has beats inside the pair, and lets at most
-  seven views be inside at once, both narrower than the specification. No unbounded proof ties
-  the input rules of the binning harnesses to the neighbour unit's output. The block flags
-  (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count and the sums are
-  not part of the proofs.
+* The pair of the neighbour unit and the binning unit is checked to a depth of 14 cycles from
+  reset only (``binning_pair``, in ``make formal-long``), which holds a few short views and the
+  binned view of four blocks that its cover task reaches at step 13. A depth of 16 had not
+  finished after 9 minutes on bitwuzla (stuck at step 14) or 6 minutes on yices (at step 12).
+  Its members, in-flight count and latency are not checked. Its harness holds the modes of both
+  epochs while any view is open or still has beats inside the pair, and lets at most seven views
+  be inside at once, both narrower than the specification. No unbounded proof ties the input
+  rules of the binning harnesses to the neighbour unit's output.
+* The block flags (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count
+  and the sums of the binning unit are not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
   fails and one of 11 cycles passes, and 7 to 10 were not tried.
 * Every ``binning`` and ``binning_queue`` property has its concurrent twin at the end of
