@@ -1,29 +1,31 @@
-// Formal harness: block order and exactly-once delivery of the neighbour unit and the binning unit together.
+// Formal harness: block order and exactly-once delivery of the neighbour and binning units.
 module pmd_binning_pair_formal
   import pmd_pkg::*;
 #(
-    parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
-    parameter int unsigned STALL_MAX = 3
+    parameter pmd_cfg_t    CFG           = PMD_CFG_DEFAULT,
+    parameter int unsigned STALL_MAX     = 3,
+    parameter int unsigned TABLE_WRITE_W = $bits(pmd_table_e) + 1 + table_addr_width(CFG) +
+        table_data_width(CFG)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // free choices of the environment
-    input logic                                                                    in_valid_i,
-    input logic                                                                    in_view_last_i,
-    input logic                                                                    in_row_end_i,
-    input logic [column_width(CFG):0]                                              in_row_pixels_i,
-    input logic                                                                    in_epoch_i,
-    input logic                                                                    in_wide_i,
-    input logic [FLUX_W-1:0]                                                       in_flux_i,
-    input logic [FLAG_W-1:0]                                                       in_flags_i,
-    input logic [CFG.BINS-1:0]                                                     in_starved_i,
-    input logic [CFG.BINS-1:0][CORR_W-1:0]                                         in_count_i,
-    input logic                                                                    out_ready_i,
-    input pmd_params_t [1:0]                                                       params_i,
-    input pmd_select_t [1:0]                                                       select_i,
-    input logic                                                                    table_write_valid_i,
-    input logic [$bits(pmd_table_e)+1+table_addr_width(CFG)+table_data_width(CFG)-1:0] table_write_i
+    input logic                            in_valid_i,
+    input logic                            in_view_last_i,
+    input logic                            in_row_end_i,
+    input logic [column_width(CFG):0]      in_row_pixels_i,
+    input logic                            in_epoch_i,
+    input logic                            in_wide_i,
+    input logic [FLUX_W-1:0]               in_flux_i,
+    input logic [FLAG_W-1:0]               in_flags_i,
+    input logic [CFG.BINS-1:0]             in_starved_i,
+    input logic [CFG.BINS-1:0][CORR_W-1:0] in_count_i,
+    input logic                            out_ready_i,
+    input pmd_params_t [1:0]               params_i,
+    input pmd_select_t [1:0]               select_i,
+    input logic                            table_write_valid_i,
+    input logic [TABLE_WRITE_W-1:0]        table_write_i
 );
 
   // SIZES AND PAYLOADS

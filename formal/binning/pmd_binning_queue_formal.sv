@@ -271,7 +271,8 @@ module pmd_binning_queue_formal
                 epoch_taken: taken[epoch]
             };
             prior = prior +
-                COUNT_W'(block_members(row_pixels, row_base, COUNT_W'(c), COUNT_W'(index_q) + 1'b1));
+                COUNT_W'(block_members(row_pixels, row_base, COUNT_W'(c),
+                                       COUNT_W'(index_q) + 1'b1));
           end
         end
       end
@@ -550,7 +551,8 @@ module pmd_binning_queue_formal
     for (int k = RING - 1; k >= 0; k--) begin
       for (int unsigned e = 0; e < 2; e++) begin
         members_after[k][e] = members_after[k+1][e] +
-            ((ORDER_W'(k) < outstanding && ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch == 1'(e)) ?
+            ((ORDER_W'(k) < outstanding &&
+              ring_q[RING_W'(out_order_q+ORDER_W'(k))].epoch == 1'(e)) ?
              FLIGHT_W'(ring_q[RING_W'(out_order_q+ORDER_W'(k))].members) : '0);
       end
     end
@@ -722,7 +724,8 @@ module pmd_binning_queue_formal
               assert (ram_entered[p] == MEMBER_W'(2));
             end
             if (row_q[0] && 32'(p) >= 32'(column_q >> 1) && 32'(p) < 32'(pairs)) begin
-              assert (ram_entered[p] == ((2 * p + 1 < 32'(row_pixels_q)) ? MEMBER_W'(2) : MEMBER_W'(1)));
+              assert (ram_entered[p] ==
+                      ((2 * p + 1 < 32'(row_pixels_q)) ? MEMBER_W'(2) : MEMBER_W'(1)));
             end
           end
         end
