@@ -791,19 +791,29 @@ async def test_blocks(dut):
     assert not missing, f"block cases never driven: {missing}"
 
 
-def check_cadence(dut, views, accept):
+def check_cadence(dut, views, accept, drift_epochs=()):
     """A beat is taken every BINS cycles, or 3 * BINS with charge sharing, plus two cycles on
-    a view's first beat; the first beat after a change of mode is not checked."""
-    stream = [p for v in views for p in v["pixels"]]
+    a view's first beat; the first beat after a change of mode is not checked. A view without
+    charge sharing after one with it, whose first pixel clears or copies the drift estimates,
+    may hold the input up to 2 cycles more in all (Performance)."""
+    stream = [(v, p) for v in views for p in v["pixels"]]
     checked = 0
+    slack = 0
     for k in range(1, len(stream)):
-        if stream[k].get("correct", 0) != stream[k - 1].get("correct", 0):
+        view, pixel = stream[k]
+        before = stream[k - 1][1]
+        if pixel.get("correct", 0) != before.get("correct", 0):
+            starts = pixel["view_first"] and not pixel.get("correct", 0)
+            if starts and (pixel.get("drift_clear", 0) or view["epoch"] in drift_epochs):
+                slack = 2
             continue
         gap = accept[k] - accept[k - 1]
-        want = BINS * (3 if stream[k].get("correct") else 1) + (2 if stream[k]["view_first"] else 0)
-        assert gap == want, f"beat {k} accepted {gap} cycles after the previous, expected {want}"
+        want = BINS * (3 if pixel.get("correct") else 1) + (2 if pixel["view_first"] else 0)
+        extra = min(max(gap - want, 0), slack)
+        slack -= extra
+        assert gap - extra == want, f"beat {k} accepted {gap} cycles after the previous, expected {want}"
         checked += 1
-    blocks = sum(1 for p in stream if p.get("binned"))
+    blocks = sum(1 for _, p in stream if p.get("binned"))
     dut._log.info("%d gaps checked over %d beats, %d of them blocks", checked, len(stream), blocks)
     assert checked > len(stream) // 2 and blocks > len(stream) // 4
 
@@ -891,4 +901,4 @@ async def test_drift_blocks_back_to_back(dut):
     tally = block_tally()
     views, accept, _ = await run_chain(dut, 100, 100, 40, VIEW_PIXELS, blocks=tally,
                                        drift=[(DRIFT_ON, 3), (DRIFT_ON, 0)], seed=70)
-    check_cadence(dut, views, accept)
+    check_cadence(dut, views, accept, drift_epochs=(0, 1))
