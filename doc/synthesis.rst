@@ -498,6 +498,9 @@ Elaboration warnings
 * ``pmd_rate_corr`` (``context_q``, ``starved_raw_q``) and ``pmd_log_norm`` (``in_data_i``,
   ``air_entry``) at BINS 6. The bin index is three bits wide, and the schedule and step counter
   only produce bins 0 to 5.
+* ``pmd_air_drift`` (``estimate_q``) and ``pmd_log_norm`` (``drift_offset``) at BINS 6. The bin of
+  an update and of the offset subtract is that of a bin slot leaving the log datapath, which is 0
+  to 5, and ``pmd_air_drift`` asserts every update's bin in range.
 
 They are left as they are, because a guard would add logic for values that never occur.
 
