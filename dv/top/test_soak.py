@@ -11,7 +11,7 @@ from axi_memory import DECERR, SLVERR, AxiMemory
 from calibration import AIR, BAD, COEF, MAP, RATE, Descriptor
 from neighbour_stimulus import build_config
 from pmd_model import Config
-from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, COUNTER_REGISTERS, CTRL, DEGREE, DESC_COUNT,
+from pmd_tb import (ACTIVE_DEGREE, COUNTER_REGISTERS, CTRL, DEGREE, DESC_COUNT,
                     EVENT_LAG, ID, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_LOAD_DONE, IRQ_LOAD_ERROR,
                     IRQ_STATUS, LOAD_BUSY, LOAD_CTRL, LOAD_PENDING, LOAD_QUIESCE, LOAD_START,
                     LOAD_STATUS, OUT_SHIFT, PIXELS_PER_VIEW, ROW_PIXELS, STAT_FLAG_COUNT, STAT_MAX,
@@ -75,6 +75,41 @@ class IssueWatch:
                 self.high += 1
                 if str(dut.m_axi_arready.value) == "1":
                     return
+
+
+# The epoch flips at the commit edge, COMMIT_DONE is set one edge later and irq_o follows it in the
+# same cycle, so the monitor first samples irq_o high two edges after the commit.
+COMMIT_IRQ_SAMPLES = 2
+
+
+def capture_commit_edge(commit_cycles, issue):
+    """Edge of the last commit before the held list's first read was issued, 0 for none."""
+    return max((cycle - COMMIT_IRQ_SAMPLES for cycle in commit_cycles
+                if cycle - COMMIT_IRQ_SAMPLES < issue), default=0)
+
+
+class Departures:
+    def __init__(self):
+        self.cycle = 0
+        self.pixels = []  # (cycle, epoch) of every pixel beat that the model matched
+
+
+@contextlib.contextmanager
+def departures(model):
+    """Record the output handshake cycle and epoch of each pixel beat that the model matches."""
+    left = Departures()
+    account = model._account
+
+    def record(beat):
+        if not beat.tlast:
+            left.pixels.append((left.cycle, beat.info["epoch"]))
+        account(beat)
+
+    model._account = record
+    try:
+        yield left
+    finally:
+        del model._account
 
 
 class Soak:
@@ -443,6 +478,7 @@ class Soak:
                 after = tb.cycle
                 await self.start(plan)
                 repeat = await self.repeat_start(plan, after)
+                repeat["previous"] = plans[number - 1]
             else:
                 await self.start(plan)
             if number == len(plans) - 1:
@@ -525,14 +561,11 @@ class Soak:
     async def judge_repeat(self, repeat):
         """Whether the repeated START ran as a list of its own, checked against the capture rule.
 
-        It must merge when written before the held list could be captured, that is before the
-        last of its list end, commit and old-epoch drain, and it must run on its own when written
-        after the held list's first descriptor read was issued. Either is allowed in between. The
-        model captures at the drain and at the commit it is told of, which the testbench places up
-        to COMMIT_WINDOW - 1 cycles after the flip, so that bound is taken from the model's
-        capture, less that margin, and from the last read of the list before. The model is then
-        given the block's outcome: a merged START as a write without START, and one that ran on
-        its own after the model's capture."""
+        It must merge when it takes effect at an edge before the held list's capture, the edge at
+        which the last of the list end, the commit and the old epoch's drain is met, and it must
+        run on its own when written after the held list's first descriptor read was issued. Either
+        is allowed in between. The model is then given the block's outcome: a merged START as a
+        write without START, and one that ran on its own after the model's capture."""
         tb = self.tb
         plan = repeat["plan"]
         after = repeat["after"]
@@ -556,26 +589,40 @@ class Soak:
         events.remove(repeated)
         model = tb.model
         cycle = events[0][0] if events else repeat_write
-        capture = None
-        while cycle <= tb.cycle - EVENT_LAG:
-            tb._process(cycle)
-            if capture is None and cycle >= held_write and not model.request:
-                capture = cycle
-            if capture is not None and cycle >= repeat_write:
-                break
-            cycle += 1
-        else:
-            raise TestbenchError("the model never captured the held list")
-        bound = max(before, capture - (COMMIT_WINDOW - 1))
-        tb.log.info("START repeated at cycle %d: %s; held list START %d, capture bound %d, first "
-                    "read issued %d", repeat_write, "merged" if runs == 1 else "a list of its own",
-                    held_write, bound, issue)
-        if runs == 2 and repeat_write < bound:
-            raise TestbenchError(f"START repeated at cycle {repeat_write}, before the held list "
-                                 f"could be captured (cycle {bound} or later), ran on its own")
+        captured = None
+        with departures(model) as left:
+            while cycle <= tb.cycle - EVENT_LAG:
+                left.cycle = cycle
+                tb._process(cycle)
+                if captured is None and cycle >= held_write and not model.request:
+                    captured = cycle
+                    old_epoch = 1 - model.epoch
+                if captured is not None and cycle >= repeat_write:
+                    break
+                cycle += 1
+            else:
+                raise TestbenchError("the model never captured the held list")
+
+        # capture edge at the ports
+        commit = capture_commit_edge(tb.commit_cycles, issue)
+        drain = max((edge for edge, epoch in left.pixels if epoch == old_epoch and edge <= captured),
+                    default=0)
+        capture = max(before, commit, drain)
+        exact = repeat["previous"].error == 0
+        tb.log.info("START repeated at cycle %d: %s; held list START %d, capture %s %d (commit %d, "
+                    "drain %d, last read of the list before %d), first read issued %d",
+                    repeat_write, "merged" if runs == 1 else "a list of its own", held_write,
+                    "at" if exact else "at or after", capture, commit, drain, before, issue)
+        if runs == 2 and repeat_write < capture:
+            raise TestbenchError(f"START repeated at cycle {repeat_write}, before the held list's "
+                                 f"capture at cycle {capture}, ran on its own")
         if runs == 1 and repeat_write >= issue:
             raise TestbenchError(f"START repeated at cycle {repeat_write}, after the held list's "
                                  f"first descriptor read was issued at cycle {issue}, merged")
+        if repeat_write < capture:
+            self.note("START repeated before the capture")
+        elif repeat_write < issue:
+            self.note("START repeated between the capture and the first read")
 
         address, data, strobe, pslverr = repeated[2]
         if runs == 1:
