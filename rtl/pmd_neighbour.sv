@@ -973,6 +973,20 @@ module pmd_neighbour
         $sampled(ready_seen - leave_ready_q)
     );
 
+  // PASS DELAY
+  // A pixel without charge sharing that enters the empty unit leaves after exactly PASS_DELAY
+  // cycles with the output ready. The specification's 3 cycles are counted at the log unit,
+  // one register behind this output.
+  localparam int unsigned PASS_DELAY = 2;
+
+  pass_delay_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake && !in_correct && arrived_q == departed_q ##1 out_ready_i [* PASS_DELAY] |->
+      out_take && departed_q == $past(
+      arrived_q, PASS_DELAY
+  ))
+  else $error("pixel without charge sharing left the empty unit late or early");
+
 `endif
 
 endmodule

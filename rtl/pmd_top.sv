@@ -899,6 +899,37 @@ module pmd_top
       table_write_valid && table_write.table_id == TABLE_COEF &&
       group_mask[active_epoch][table_write.addr[GROUP_W-1:0]] |->
       hold_request && !view_active && !in_flight);
+
+  // PASS DELAY
+  // A pixel of a view with every mode off that enters the empty neighbour unit, with nothing in
+  // the binning unit either, is offered to the log unit exactly LOG_PASS_DELAY cycles later. The
+  // log unit raises its ready only with a pixel offered, so the delay is counted to TVALID.
+  localparam int unsigned LOG_PASS_DELAY = 3;
+
+  logic corr_take;
+  int   window_inside_q;  // pixels in the neighbour unit
+
+  assign corr_take = corr_valid && corr_ready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      window_inside_q <= 0;
+    end else begin
+      window_inside_q <= window_inside_q + int'(corr_take) - int'(window_take);
+    end
+  end
+
+  log_pass_delay_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      corr_take && params[corr_pixel.tag.epoch].modes == '0 && window_inside_q == 0 &&
+      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 |->
+      ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
+      block_pixel.tag.index == $past(
+      corr_pixel.tag.index, LOG_PASS_DELAY
+  ) && block_pixel.tag.seq == $past(
+      corr_pixel.tag.seq, LOG_PASS_DELAY
+  ))
+  else $error("pixel with every mode off reached the log unit late or early");
 `endif
 
 endmodule

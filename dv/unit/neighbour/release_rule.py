@@ -11,6 +11,10 @@ BINNING_REGISTER = 1
 RELEASE_DELAY = NEIGHBOUR_DELAY + BINNING_REGISTER
 RELEASE_GAP = 6
 
+# A pixel of a view with every mode off leaves the pair this many cycles after it enters the empty
+# neighbour unit, with the output ready (Run-time modes).
+PASS_DELAY = 3
+
 
 def release_window(p, row_pixels, ppv):
     """(earliest, latest) of pixel p of a view with charge sharing in effect, as pixel indices.

@@ -10,8 +10,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import blocks
 from pmd_model import arith
-from release_rule import (RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run, release_window,
-                          scripted_arrivals, scripted_run)
+from release_rule import (PASS_DELAY, RELEASE_DELAY, RELEASE_GAP, ReleaseChecker, pipeline_run,
+                          release_window, scripted_arrivals, scripted_run)
 
 SEED = int(os.environ.get("PMD_SEED", "20261220"))
 CORR_W = 20
@@ -717,7 +717,8 @@ class Bench:
 
     async def measure_pass_delay(self):
         """Pass one pixel of a view with every mode off through the empty unit, with the output
-        ready, and from then on hold every pixel to its deadline."""
+        ready, compare its delay with PASS_DELAY, and from then on hold every pixel to its
+        deadline."""
         # The probe draws from a generator of its own, so that the tests keep their stimulus.
         stream = self.rng
         self.rng = random.Random(SEED - 1)
@@ -730,8 +731,10 @@ class Bench:
         self.rng = stream
         record = self.records.pop()
         self.accept_cycles.clear()
-        self.release.pass_delay = record["out_at"] - record["view"].first_accept
-        self.dut._log.info("pass delay %d cycles", self.release.pass_delay)
+        delay = record["out_at"] - record["view"].first_accept
+        self.dut._log.info("pass delay %d cycles, %d specified", delay, PASS_DELAY)
+        assert delay == PASS_DELAY, f"pass delay of {delay} cycles, {PASS_DELAY} specified"
+        self.release.pass_delay = PASS_DELAY
 
     async def idle(self, cycles):
         for _ in range(cycles):
@@ -826,7 +829,7 @@ async def mode_off(dut):
     latencies = {r["out_at"] - bench.release.arrived[r["key"]] for r in bench.records[first:]}
     dut._log.info("pass-through delay %s cycles", sorted(latencies))
     assert len(latencies) == 1, f"pass-through delay varies: {sorted(latencies)} cycles"
-    assert latencies == {bench.release.pass_delay}, "pass-through delay differs from the probe's"
+    assert latencies == {PASS_DELAY}, f"pass-through delay {sorted(latencies)}, {PASS_DELAY} specified"
     bench.assert_clean("mode off")
 
 
