@@ -901,9 +901,10 @@ module pmd_top
       hold_request && !view_active && !in_flight);
 
   // PASS DELAY
-  // A pixel of a view with every mode off that enters the empty neighbour unit, with nothing in
-  // the binning unit either, is offered to the log unit exactly LOG_PASS_DELAY cycles later. The
-  // log unit raises its ready only with a pixel offered, so the delay is counted to TVALID.
+  // A pixel of a view with every mode off that enters the empty neighbour unit, with no pixel
+  // and no block still to form in the binning unit, is offered to the log unit exactly
+  // LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered, so the
+  // delay is counted to TVALID.
   localparam int unsigned LOG_PASS_DELAY = 3;
 
   logic corr_take;
@@ -922,7 +923,8 @@ module pmd_top
   log_pass_delay_exact :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       corr_take && params[corr_pixel.tag.epoch].modes == '0 && window_inside_q == 0 &&
-      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 |->
+      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
+      g_epoch_flight[0].owed_q == 0 && g_epoch_flight[1].owed_q == 0 |->
       ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
       block_pixel.tag.index == $past(
       corr_pixel.tag.index, LOG_PASS_DELAY
