@@ -10,7 +10,8 @@ module pmd_neighbour_flow_formal
     parameter int unsigned LATENCY_STALLS = CFG.ROW_MAX << 2,
     parameter bit          CHECK_ORDER    = 1'b1,
     parameter bit          CHECK_PROGRESS = 1'b1,
-    parameter bit          CHECK_READS    = 1'b1
+    parameter bit          CHECK_READS    = 1'b1,
+    parameter bit          CHECK_RELEASE  = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -1112,6 +1113,44 @@ module pmd_neighbour_flow_formal
     end
   end
 
+  // RELEASE DEADLINE
+  // Ready cycles are counted after the handshake that made the watched pixel due and after the
+  // latest output handshake, saturating, as release_deadline of pmd_neighbour counts them.
+  localparam int unsigned RELEASE_DELAY = 9;
+  localparam int unsigned RELEASE_GAP = 6;
+  localparam int unsigned READY_W = 4;
+  localparam logic [READY_W-1:0] READY_TOP = '1;
+
+  logic [READY_W-1:0] ready_due_q;
+  logic [READY_W-1:0] ready_left_q;
+  logic               left_any_q;  // an output handshake since reset
+  logic               release_watched;
+  logic               release_met;
+
+  assign release_watched = watched_out && watched_correct_q && due_q;
+  assign release_met = 32'(ready_due_q) < RELEASE_DELAY ||
+      (left_any_q && 32'(ready_left_q) < RELEASE_GAP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_due_q  <= '0;
+      ready_left_q <= '0;
+      left_any_q   <= 1'b0;
+    end else begin
+      if (watch_start || due_now) begin
+        ready_due_q <= '0;
+      end else if (out_ready_i && ready_due_q != READY_TOP) begin
+        ready_due_q <= ready_due_q + 1'b1;
+      end
+      if (out_taken) begin
+        ready_left_q <= '0;
+        left_any_q   <= 1'b1;
+      end else if (out_ready_i && ready_left_q != READY_TOP) begin
+        ready_left_q <= ready_left_q + 1'b1;
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni && started_q) begin
@@ -1142,6 +1181,9 @@ module pmd_neighbour_flow_formal
           assert (age_q < LATENCY_BOUND);
         end
       end
+      if (CHECK_RELEASE && release_watched) begin
+        assert (release_met);
+      end
       if (CHECK_READS) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (u_neighbour.line_read[b]) begin
@@ -1163,6 +1205,11 @@ module pmd_neighbour_flow_formal
       cover (watched_out && due_count_q == (WIDTH_W + 1)'(1) && !watched_q.tag.wide);
       cover (in_waiting && wait_run_q == AGE_W'(12));
       cover (watched_out && due_q && age_q == AGE_W'(12));
+    end
+    if (rst_ni && started_q && CHECK_RELEASE) begin
+      cover (release_watched && 32'(ready_due_q) == RELEASE_DELAY - 1);
+      cover (release_watched && 32'(ready_due_q) >= RELEASE_DELAY &&
+             32'(ready_left_q) == RELEASE_GAP - 1);
     end
   end
 
