@@ -904,7 +904,8 @@ module pmd_top
   // A pixel of a view with every mode off that enters the empty neighbour unit, with no pixel
   // and no block still to form in the binning unit, is offered to the log unit exactly
   // LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered, so the
-  // delay is counted to TVALID.
+  // delay is counted to TVALID. The binning unit numbers its beats again, so the tag's sequence
+  // number is not compared.
   localparam int unsigned LOG_PASS_DELAY = 3;
 
   logic corr_take;
@@ -928,8 +929,8 @@ module pmd_top
       ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
       block_pixel.tag.index == $past(
       corr_pixel.tag.index, LOG_PASS_DELAY
-  ) && block_pixel.tag.seq == $past(
-      corr_pixel.tag.seq, LOG_PASS_DELAY
+  ) && block_pixel.tag.epoch == $past(
+      corr_pixel.tag.epoch, LOG_PASS_DELAY
   ))
   else $error("pixel with every mode off reached the log unit late or early");
 `endif
