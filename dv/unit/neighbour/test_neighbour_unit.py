@@ -829,7 +829,8 @@ async def mode_off(dut):
     latencies = {r["out_at"] - bench.release.arrived[r["key"]] for r in bench.records[first:]}
     dut._log.info("pass-through delay %s cycles", sorted(latencies))
     assert len(latencies) == 1, f"pass-through delay varies: {sorted(latencies)} cycles"
-    assert latencies == {PASS_DELAY}, f"pass-through delay {sorted(latencies)}, {PASS_DELAY} specified"
+    assert latencies == {PASS_DELAY}, \
+        f"pass-through delay {sorted(latencies)} cycles, {PASS_DELAY} specified"
     bench.assert_clean("mode off")
 
 
