@@ -198,6 +198,21 @@ of one job side by side.
      - as ``neighbour``, with R = 3 and R = 7
      - smtbmc, induction depth 2, unbounded
      - 77 and 153
+   * - ``neighbour_release`` (release)
+     - pmd_neighbour
+     - counted in cycles with the output ready, a pixel with charge sharing leaves at most 9
+       cycles after the handshake that made it due, or at most 6 cycles after the output
+       handshake before it if that is later
+     - as ``neighbour``, R = 3
+     - abc bmc3, bounded, depth 24
+     - 62
+   * - ``neighbour_release`` (release_cover)
+     - pmd_neighbour
+     - a pixel leaves exactly 9 ready cycles after it was due, and one leaves past its 9 cycles
+       exactly 6 ready cycles after the pixel before it
+     - as above
+     - smtbmc cover, depth 30
+     - 8
    * - ``ingress_progress`` (bins2, bins4, default)
      - pmd_ingress
      - with the pixel output and the record output each stalled at most R cycles in a row, a
@@ -280,6 +295,8 @@ to the proof.
 The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own seven jobs
 (``make formal-binning.order`` and the other six), 108 s in all.
 
+The ``neighbour_release`` tasks were timed one at a time with one simulation beside them.
+
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
 of pixels still owed an emitting step, the age of the view that wrote each line-buffer and
@@ -348,7 +365,9 @@ the specification places on the environment or that the register file enforces.
   and table writes are free. The input holds a pixel until the handshake, and the output may be
   stalled for at most R = 3 or R = 7 cycles in a row. A pixel with charge sharing is due at the
   handshake of pixel p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and
-  any other pixel at its own handshake.
+  any other pixel at its own handshake. The release check counts the cycles with the output
+  ready after that handshake and after the latest output handshake, as ``release_deadline``
+  counts them.
 * The ``binning`` proofs hold reset only in the first cycle and draw every view's ROW_PIXELS
   (1 to ROW_MAX), epoch and wide bit with its first pixel, and its length (1 to PIXELS_MAX) with
   its last. Row ends follow from ROW_PIXELS and are set on the view's last pixel, and a wide
@@ -387,6 +406,14 @@ Limits
   43 steps of reset, against the 64 and 96 proved. The bounds were chosen from the unit's
   structure, not fitted to reached cases, and their formulas in ROW_MAX and R are proved at
   ROW_MAX 4 with R = 3 and R = 7 only.
+* The release delay and gap of the neighbour unit (9 and 6 cycles with the output ready) are
+  checked to 24 cycles from reset only, in which at most 23 pixels can enter. The cover
+  task reaches the delay at step 11 and the gap at step 15. The check is not a proof. Induction
+  at depth 2 over the harness's invariants fails, because none of them ties the ready cycles
+  counted since the release to the place of the held pixel, and pdr ran for 20 minutes on the
+  shared machine without an answer. The harness stalls the output for at most 3 cycles in a row,
+  so longer stalls are left to the simulation assertion ``release_deadline``, which checks the
+  same rule in every run.
 * The assertions ``input_wait_bounded_stalls`` and ``latency_after_due`` of pmd_neighbour check
   the same bounds in simulation with R taken as the longest output stall seen so far. A proof at
   one R covers that check only while the longest stall seen is R, so the check is proved for
