@@ -950,6 +950,40 @@ module pmd_top
       block_take && block_pixel.tag.view_first |->
       drift_clears_q.size() != 0 && block_pixel.drift_clear == drift_clears_q[0])
   else $error("view's first beat carries drift clear %0d", block_pixel.drift_clear);
+
+  // PASS DELAY
+  // A pixel of a view with every mode off that enters the empty neighbour unit, with no pixel
+  // and no block still to form in the binning unit, is offered to the log unit exactly
+  // LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered, so the
+  // delay is counted to TVALID. The binning unit numbers its beats again, so the tag's sequence
+  // number is not compared.
+  localparam int unsigned LOG_PASS_DELAY = 3;
+
+  logic corr_take;
+  int   window_inside_q;  // pixels in the neighbour unit
+
+  assign corr_take = corr_valid && corr_ready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      window_inside_q <= 0;
+    end else begin
+      window_inside_q <= window_inside_q + int'(corr_take) - int'(window_take);
+    end
+  end
+
+  log_pass_delay_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      corr_take && params[corr_pixel.tag.epoch].modes == '0 && window_inside_q == 0 &&
+      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
+      g_epoch_flight[0].owed_q == 0 && g_epoch_flight[1].owed_q == 0 |->
+      ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
+      block_pixel.tag.index == $past(
+      corr_pixel.tag.index, LOG_PASS_DELAY
+  ) && block_pixel.tag.epoch == $past(
+      corr_pixel.tag.epoch, LOG_PASS_DELAY
+  ))
+  else $error("pixel with every mode off reached the log unit late or early");
 `endif
 
 endmodule
