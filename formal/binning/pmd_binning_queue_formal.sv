@@ -155,6 +155,7 @@ module pmd_binning_queue_formal
   logic [COUNT_W-1:0]  closed_members;  // pixels of the view in blocks already due
   logic [COUNT_W-1:0]  block_first;  // block columns that the pixel makes due
   logic [COUNT_W-1:0]  block_end;
+  logic                in_owed;  // the view's last block has no pixel of the view
 
   assign in_binned = binning_i[epoch] && !wide;
   assign pairs     = COLUMN_W'((row_pixels + 1'b1) >> 1);
@@ -195,6 +196,22 @@ module pmd_binning_queue_formal
     return result;
   endfunction
 
+  assign in_owed = in_view_last_i &&
+      block_members(row_pixels, row_base, COUNT_W'(pairs) - 1'b1, COUNT_W'(index_q) + 1'b1) == '0;
+
+  // The last pixel of a view that owes blocks is absorbed by the view's last block.
+  function automatic logic [MEMBER_W-1:0] block_absorbed(logic [COUNT_W-1:0] block_column);
+    logic [MEMBER_W-1:0] result;
+    result = block_members(row_pixels, row_base, block_column, COUNT_W'(index_q) + 1'b1);
+    if (in_owed && block_column == COUNT_W'(column >> 1)) begin
+      result = result - 1'b1;
+    end
+    if (in_owed && block_column == COUNT_W'(pairs) - 1'b1) begin
+      result = result + 1'b1;
+    end
+    return result;
+  endfunction
+
   // DUE BEATS
   // Every beat is entered in output order when it becomes due: an unbinned pixel at its
   // handshake, a block at the handshake of the pixel in an odd row that closes its column pair,
@@ -208,7 +225,7 @@ module pmd_binning_queue_formal
     logic                wide;
     logic                bad;
     logic [FLAG_W-1:0]   flags;
-    logic [MEMBER_W-1:0] members;  // pixels of the view in a block, 1 for a pixel
+    logic [MEMBER_W-1:0] members;  // pixels of the view that a block absorbs, 1 for a pixel
     logic [COUNT_W-1:0]  prior;  // pixels of the view in the blocks before it
     logic [COUNT_W-1:0]  pixels;  // pixels of the view, for its last beat
     logic [FLIGHT_W-1:0] epoch_taken;  // pixels of the epoch taken up to the view's last pixel
@@ -265,14 +282,12 @@ module pmd_binning_queue_formal
                 wide: 1'b0,
                 bad: 1'b0,
                 flags: '0,
-                members: block_members(row_pixels, row_base, COUNT_W'(c), COUNT_W'(index_q) + 1'b1),
+                members: block_absorbed(COUNT_W'(c)),
                 prior: prior,
                 pixels: COUNT_W'(index_q) + 1'b1,
                 epoch_taken: taken[epoch]
             };
-            prior = prior +
-                COUNT_W'(block_members(row_pixels, row_base, COUNT_W'(c),
-                                       COUNT_W'(index_q) + 1'b1));
+            prior = prior + COUNT_W'(block_absorbed(COUNT_W'(c)));
           end
         end
       end
@@ -486,6 +501,12 @@ module pmd_binning_queue_formal
       slot[FLUSH_SLOT+m].merge      = 1'b1;
       slot[FLUSH_SLOT+m].entered = (pair <= (PIX_W + 1)'(u_binning.flush_upper_last_q)) ?
           ram_entered[PAIR_INDEX_W'(pair)] : '0;
+      if (u_binning.flush_owed_q && pair == (PIX_W + 1)'(u_binning.flush_upper_last_q)) begin
+        slot[FLUSH_SLOT+m].entered = slot[FLUSH_SLOT+m].entered - 1'b1;
+      end
+      if (u_binning.flush_owed_q && pair == (PIX_W + 1)'(u_binning.pair_last_q)) begin
+        slot[FLUSH_SLOT+m].entered = slot[FLUSH_SLOT+m].entered + 1'b1;
+      end
       count = count + ORDER_W'(slot_valid[FLUSH_SLOT+m]);
     end
     held = count;
@@ -683,6 +704,7 @@ module pmd_binning_queue_formal
         assert (view_first);
         assert (u_binning.flush_pair_q <= u_binning.pair_last_q);
         assert (u_binning.flush_upper_last_q <= u_binning.pair_last_q);
+        assert (u_binning.flush_owed_q == (u_binning.flush_upper_last_q != u_binning.pair_last_q));
       end
       if (!view_first && !wide_q) begin
         assert (row_pixels_q != '0 && 32'(row_pixels_q) <= ROW_MAX);
@@ -845,6 +867,8 @@ module pmd_binning_queue_formal
       cover (out_taken && head.binned && head.view_last && head.index == PIX_W'(3) &&
              head.pixels == COUNT_W'(7));
       cover (out_taken && head.binned && head.members == '0);
+      cover (out_taken && head.binned && head.view_last && head.index == PIX_W'(3) &&
+             head.pixels == COUNT_W'(7) && entered == MEMBER_W'(1));
       cover (held == ORDER_W'(PLACES + PAIRS));
       cover (beat_out && age_q == AGE_W'(15));
     end
