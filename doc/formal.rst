@@ -216,7 +216,7 @@ of one job side by side.
        handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
-     - 10 and 25
+     - 9 and 10
    * - ``binning_queue`` (order, order_row8)
      - pmd_binning
      - every beat leaves only once it is due and in the order in which beats become due: block
@@ -225,22 +225,23 @@ of one job side by side.
        with the epoch and binned bit of its view, so exactly one beat leaves for every block
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 9 and 19
+     - 8 and 21
    * - ``binning_queue`` (members, members_row8)
      - pmd_binning
      - the members that a block takes are exactly its frame positions inside the row and before
-       the view's last pixel, and the members of a view's blocks add up to its pixels, so every
-       pixel of the view falls into exactly one block
+       the view's last pixel, except that the view's last pixel moves to its last block when that
+       block has none, and the members of a view's blocks add up to its pixels, so every pixel of
+       the view falls into exactly one block
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 7 and 26
+     - 11 and 31
    * - ``binning_queue`` (flight, flight_row8)
      - pmd_binning
      - the harness's in-flight count of each epoch is never negative and, when a view's last
        beat leaves, equals the pixels of that epoch taken since the view's last pixel
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 33 and 80
+     - 26 and 77
    * - ``binning_queue`` (latency, latency_row8)
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
@@ -248,15 +249,15 @@ of one job side by side.
        due, 23 at ROW_MAX 4 and 31 at ROW_MAX 8
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 6 and 19
+     - 8 and 23
    * - ``binning_queue`` (cover)
      - pmd_binning
-     - the last block of the worked example of the specification (W = 3, PPV = 7) leaves, a
-       block with no member leaves, and six beats are due at once (four places and two flush
-       blocks)
+     - the last block of the worked example of the specification (W = 3, PPV = 7) leaves with
+       the view's last pixel as its one member, a block with no member leaves, and six beats are
+       due at once (four places and two flush blocks)
      - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
-     - 77
+     - 114
    * - ``binning_pair`` (order, cover), in ``formal/binning/long`` and outside CI
      - pmd_neighbour and pmd_binning, the neighbour's output feeding the binning unit
      - beats leave the pair view by view in input order, each view's beats with consecutive
@@ -281,7 +282,7 @@ of one job side by side.
        the harness's in-flight count of the view's epoch is not zero
      - as ``binning`` (wait)
      - smtbmc, induction depth 4, unbounded
-     - 129 and 291
+     - 100 and 150
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -320,14 +321,12 @@ because their 471 s of one core would lengthen CI on two cores, and the mutant r
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
-The ``binning`` tasks were added later and timed in one ``make -j3`` run of their own jobs,
-then seven with the bounded tasks since replaced by ``binning_queue`` (108 s in all). The
-``binning_queue`` tasks were timed in one ``make -j2`` run of their own nine jobs
-(``make formal-binning_queue.order`` and the other eight), 159 s in all, with other jobs on the
-machine.
-``binning_owed`` and ``binning_owed_row8`` were timed in one ``make -j2`` run of their own,
-beside other jobs of the machine, and took 79 and 215 s of process time. ``binning_owed_row8``
-runs in ``make formal-long``, because its time would lengthen CI.
+The ``binning``, ``binning_queue`` and ``binning_owed`` tasks were added later. They were timed
+again after the last pixel of a view that owes blocks moved to the view's last block, each by
+its own target (``make formal-binning_queue.order`` and so on), three at a time and beside other
+jobs of the machine. The times in the table are the wall time of each target. The nine
+``binning_queue`` tasks took 318 s in all. ``binning_owed_row8`` runs in ``make formal-long``,
+because its time would lengthen CI.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -353,15 +352,20 @@ beat that is due, in the order in which beats become due, built from the input s
 block geometry alone: an unbinned pixel at its handshake, a block at the handshake of the pixel
 in an odd row that closes its column pair, and every block still open at the handshake of the
 view's last pixel. Each entry holds the beat's index, row end and last bits, epoch and binned
-bit, the tag of an unbinned pixel, the frame positions of a block that lie before the view's last
-pixel, the pixels of the view in the blocks before it, and the pixels of the epoch taken up to
-the view's last pixel. The harness lists the beats that the unit holds in output order (output
-register, skid from its read pointer, block register, sum stage, and the flush blocks still to
-issue with their members read from the row RAM) and asserts that there are as many as the queue
-holds and that each matches its entry. Helper invariants tie the input position to the unit's
-column and row parity, pair, last pair, block index and epoch, the member counts in the row RAM
-to the open block row, the queue's entries of one view to one another, and the in-flight count
-to the members of the due beats and of the open blocks.
+bit, the tag of an unbinned pixel, the pixels of the view that a block absorbs, the pixels of
+the view in the blocks before it, and the pixels of the epoch taken up to the view's last pixel.
+A block absorbs its frame positions that lie before the view's last pixel. When the view's last
+block has none of them, the harness moves the view's last pixel from the block that holds it to
+the last block, as the specification does. The harness lists the beats that the unit holds in
+output order (output register, skid from its read pointer, block register, sum stage, and the
+flush blocks still to issue with their members read from the row RAM) and asserts that there
+are as many as the queue holds and that each matches its entry. For a view that owes blocks, the
+flush block that holds the last pixel counts one member less than its row RAM entry and the
+last flush block counts one. Helper invariants tie the input position to the unit's column and
+row parity, pair, last pair, block index and epoch, the owed bit of a flush to its last block
+column with a row RAM entry, the member counts in the row RAM to the open block row, the queue's
+entries of one view to one another, and the in-flight count to the members of the due beats and
+of the open blocks.
 
 The latency task follows one due beat, chosen freely among those that become due in a cycle, by
 its place in output order. For every due beat the harness computes the latest cycle from now in
@@ -551,9 +555,10 @@ Limits
   ``block_row_end``, ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``,
   ``last_block_index``, ``block_members_exact``, ``block_members_entered``,
   ``flight_not_negative``, ``flight_at_view_end``, ``latency_after_due`` and
-  ``input_wait_bounded``. The members twin compares the count of each block's members, as the
-  harness does, not which positions the unit summed. The latency twin takes R as the longest
-  output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with R = 3.
+  ``input_wait_bounded``. The members twin compares the number of pixels that each block
+  absorbs, as the harness does, not which positions the unit summed. The latency twin takes R
+  as the longest output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with
+  R = 3.
 * The ``binning_owed`` proof covers every binned view whose last pixel has entered and whose
   last beat has not left, which includes every view that owes blocks, at the unit's boundary
   only. That the view sequencer's count is the sum of the unit's and those of the stages around
