@@ -189,7 +189,8 @@ reports every named fault as caught.
        earlier update has been applied, clears the estimates if its view is
        the first of an epoch whose list loaded AIR, and then copies them.
      - drift.air_reload_under_traffic, drift.back_to_back,
-       drift.mode_toggle_backpressure, drift.register_reads
+       drift.mode_toggle_backpressure, drift.register_reads, unit.air_drift
+       (start_behind_updates)
    * - L3
      - List A after reset loads every table with pile-up correction off and
        no PILEUP table, and commits. List B enables pile-up correction and
