@@ -64,7 +64,7 @@ module pmd_binning
     logic             view_last;
     logic             last_held;    // leaves the view's last pixel counted
     logic             last_taken;   // absorbs the view's last pixel
-    logic             reference;
+    logic             air_reference;
     logic             drift_clear;
   } issue_t;
 
@@ -203,7 +203,7 @@ module pmd_binning
   always_comb begin
     issue_d             = '0;
     issue_d.index       = block_index_q;
-    issue_d.reference   = issue_reference;
+    issue_d.air_reference   = issue_reference;
     issue_d.drift_clear = issue_drift_clear;
     if (state_q == STATE_FLUSH) begin
       issue_d.lower      = partial_empty();
@@ -378,7 +378,7 @@ module pmd_binning
     sum_beat.pixel.tag.epoch      = epoch_q;
     sum_beat.pixel.tag.bad        = block_good == '0 && !block_padded;
     sum_beat.pixel.flux           = flux_q;
-    sum_beat.pixel.reference      = issue_q.reference;
+    sum_beat.pixel.air_reference      = issue_q.air_reference;
     sum_beat.pixel.drift_clear    = issue_q.drift_clear;
     sum_beat.pixel.binned         = 1'b1;
     sum_beat.pixel.correct        = correct_q;
@@ -412,7 +412,7 @@ module pmd_binning
     past_beat.pixel.tag.epoch              = epoch_q;
     past_beat.pixel.tag.flags[FLAG_PADDED] = 1'b1;
     past_beat.pixel.flux                   = flux_q;
-    past_beat.pixel.reference              = issue_q.reference;
+    past_beat.pixel.air_reference              = issue_q.air_reference;
     past_beat.pixel.drift_clear            = issue_q.drift_clear;
     past_beat.pixel.binned                 = 1'b1;
     past_beat.pixel.correct                = correct_q;
@@ -1150,7 +1150,7 @@ module pmd_binning
 
   block_reference_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_valid_o |-> out_data_o.reference == (out_column < out_left ||
+      merge_valid_o |-> out_data_o.air_reference == (out_column < out_left ||
       out_column + out_right >= out_width))
   else
     $error(
@@ -1158,7 +1158,7 @@ module pmd_binning
         out_data_o.tag.index,
         out_column,
         out_width,
-        out_data_o.reference
+        out_data_o.air_reference
     );
 
   block_drift_clear :
@@ -1169,7 +1169,7 @@ module pmd_binning
   unbinned_drift_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_take && due_waiting && !due_head.binned |->
-      out_data_o.reference == due_head.pixel.reference &&
+      out_data_o.air_reference == due_head.pixel.air_reference &&
       out_data_o.drift_clear == due_head.pixel.drift_clear)
   else $error("pixel %0d left with drift bits other than its own", due_head.index);
 

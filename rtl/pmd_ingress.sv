@@ -134,7 +134,7 @@ module pmd_ingress
   logic                         flux_zero;
   logic                         wide;
   logic         [TIMEOUT_W-1:0] idle_next;
-  logic                         reference;
+  logic                         air_reference;
   logic                         reference_left;
   logic                         reference_right;
 
@@ -192,7 +192,7 @@ module pmd_ingress
   // the left count only has to reach DRIFT.LEFT.
   assign reference_left = left_column_q < drift_left_q;
   assign reference_right = column_q < PIX_W'(drift_right_q);
-  assign reference = reference_left || reference_right;
+  assign air_reference = reference_left || reference_right;
 
   // NEXT PIXEL
   // tag.seq is left 0, because the binning unit numbers the beats at its output.
@@ -207,7 +207,7 @@ module pmd_ingress
     pix_data_d.tag.flags      = '0;
     pix_data_d.flux           = flux_q;
     pix_data_d.row_pixels     = row_pixels_q;
-    pix_data_d.reference      = reference;
+    pix_data_d.air_reference      = air_reference;
     pix_data_d.drift_clear    = drift_clear_q && (index_q == '0);
     if (pad_emit) begin
       pix_data_d.tag.flags[FLAG_PADDED] = 1'b1;
@@ -576,9 +576,9 @@ module pmd_ingress
 
   pixel_reference_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit |-> pix_data_d.reference == (32'(view_column) < 32'(view_left) ||
+      emit |-> pix_data_d.air_reference == (32'(view_column) < 32'(view_left) ||
       32'(view_column) + 32'(view_right) >= 32'(view_row_pixels)))
-  else $error("pixel at column %0d marked reference %0d", view_column, pix_data_d.reference);
+  else $error("pixel at column %0d marked reference %0d", view_column, pix_data_d.air_reference);
 
   pixel_drift_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

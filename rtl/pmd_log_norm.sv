@@ -135,7 +135,7 @@ module pmd_log_norm
 
   // Bad, padded and saturated pixels and blocks short of a member never update, whatever their
   // column. Starved bins are left out later, per bin.
-  assign updating = in_data_i.reference && !in_data_i.tag.bad &&
+  assign updating = in_data_i.air_reference && !in_data_i.tag.bad &&
       !in_data_i.tag.flags[FLAG_PADDED] && !in_data_i.tag.flags[FLAG_SATURATED] &&
       !(in_data_i.binned && in_data_i.members != MEMBERS_FULL);
 

@@ -79,7 +79,7 @@ module pmd_neighbour
     logic              view_last;
     logic              epoch;
     logic              bad;
-    logic              reference;
+    logic              air_reference;
     logic              drift_clear;
     logic [FLAG_W-1:0] flags;
   } payload_t;
@@ -395,7 +395,7 @@ module pmd_neighbour
     look_payload.view_last   = look_q.tag.view_last;
     look_payload.epoch       = look_q.tag.epoch;
     look_payload.bad         = look_bad;
-    look_payload.reference   = look_q.reference;
+    look_payload.air_reference   = look_q.air_reference;
     look_payload.drift_clear = look_q.drift_clear;
     look_payload.flags       = look_q.tag.flags;
   end
@@ -549,7 +549,7 @@ module pmd_neighbour
     result_d.tag.flags      = centre_payload_q.flags;
     result_d.flux           = flux_q[centre_payload_q.slot];
     result_d.row_pixels     = view_row_pixels_q[centre_payload_q.slot];
-    result_d.reference      = centre_payload_q.reference;
+    result_d.air_reference      = centre_payload_q.air_reference;
     result_d.drift_clear    = centre_payload_q.drift_clear;
     result_d.correct        = 1'b1;
     result_d.members        = MEMBER_W'(1);
@@ -629,7 +629,7 @@ module pmd_neighbour
     bypass_d.tag         = look_tag;
     bypass_d.flux        = look_q.flux;
     bypass_d.row_pixels  = look_q.row_pixels;
-    bypass_d.reference   = look_q.reference;
+    bypass_d.air_reference   = look_q.air_reference;
     bypass_d.drift_clear = look_q.drift_clear;
     bypass_d.members     = MEMBER_W'(1);
     bypass_d.starved     = look_q.starved;
@@ -941,7 +941,7 @@ module pmd_neighbour
       out_data_o.tag.view_last == departing.tag.view_last &&
       out_data_o.tag.epoch == departing.tag.epoch &&
       out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved &&
-      out_data_o.reference == departing.reference &&
+      out_data_o.air_reference == departing.air_reference &&
       out_data_o.drift_clear == departing.drift_clear)
   else
     $error("output %0d is not input %0d (pixel %0d)", departed_q, departed_q, departing.tag.index);

@@ -37,7 +37,7 @@ typedef struct packed {
   tag_t                                  tag;
   logic [pmd_pkg::FLUX_W-1:0]            flux;
   logic [ROW_PIXELS_W-1:0]               row_pixels;
-  logic                                  reference;  // drift reference column
+  logic                                  air_reference;  // drift reference column
   logic                                  drift_clear;  // first pixel of a view that clears
   logic [BINS-1:0][pmd_pkg::COUNT_W-1:0] count;
 } raw_pixel_t;
@@ -46,7 +46,7 @@ typedef struct packed {
   tag_t                                 tag;
   logic [pmd_pkg::FLUX_W-1:0]           flux;
   logic [ROW_PIXELS_W-1:0]              row_pixels;
-  logic                                 reference;
+  logic                                 air_reference;
   logic                                 drift_clear;
   logic [BINS-1:0]                      starved;
   logic [BINS-1:0][pmd_pkg::CORR_W-1:0] count;
@@ -57,7 +57,7 @@ typedef struct packed {
   tag_t                                        tag;
   logic [pmd_pkg::FLUX_W-1:0]                  flux;
   logic [ROW_PIXELS_W-1:0]                     row_pixels;
-  logic                                        reference;  // in the output geometry
+  logic                                        air_reference;  // in the output geometry
   logic                                        drift_clear;
   logic                                        binned;  // a block of a view with binning
   logic                                        correct;  // apply the charge-sharing products

@@ -650,7 +650,7 @@ module pmd_rate_corr
         assembly_q.tag <= context_q[product_context_q].tag;
         assembly_q.flux <= context_q[product_context_q].flux;
         assembly_q.row_pixels <= context_q[product_context_q].row_pixels;
-        assembly_q.reference <= context_q[product_context_q].reference;
+        assembly_q.air_reference <= context_q[product_context_q].air_reference;
         assembly_q.drift_clear <= context_q[product_context_q].drift_clear;
         assembly_q.tag.flags[FLAG_SATURATED] <=
             context_q[product_context_q].tag.flags[FLAG_SATURATED] ||

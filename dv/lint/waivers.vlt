@@ -6,8 +6,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pmd_top.sv" -match "*s_apb_pready*"
 
 // The synchronized reset also holds m_axi_rready low in reset, for the same reason as above.
 lint_off -rule SYNCASYNCNET -file "*rtl/pmd_top.sv" -match "*m_axi_rready*"
-
-
-// The payload field reference, and the fields that carry it inside the units, share their name
-// with a C++ word, which Verilator renames in its model.
-lint_off -rule SYMRSVDWORD -file "*rtl/*" -match "*'reference'*"

@@ -299,7 +299,7 @@ module pmd_ingress_formal
         assert (dut.pix_data.tag.seq == '0);
         assert (dut.pix_data.flux == flux_q);
         assert (dut.pix_data.row_pixels == row_pixels_q);
-        assert (dut.pix_data.reference == (32'(column_q) < 32'(drift_left_q) ||
+        assert (dut.pix_data.air_reference == (32'(column_q) < 32'(drift_left_q) ||
                                            32'(column_q) + 32'(drift_right_q) > 32'(row_last_q)));
         assert (dut.pix_data.drift_clear == (drift_clear_q && offered_q == '0));
         if (offer_pad) begin

@@ -386,7 +386,7 @@ module pmd_neighbour_flow_formal
     logic              view_last;
     logic              epoch;
     logic              bad;
-    logic              reference;
+    logic              air_reference;
     logic              drift_clear;
     logic [FLAG_W-1:0] flags;
   } entry_t;
@@ -589,7 +589,7 @@ module pmd_neighbour_flow_formal
     watched_entry.view_first  = watched_q.tag.view_first;
     watched_entry.view_last   = watched_q.tag.view_last;
     watched_entry.epoch       = watched_q.tag.epoch;
-    watched_entry.reference   = watched_q.reference;
+    watched_entry.air_reference   = watched_q.air_reference;
     watched_entry.drift_clear = watched_q.drift_clear;
     watched_entry.flags       = watched_q.tag.flags;
   end
@@ -598,7 +598,7 @@ module pmd_neighbour_flow_formal
     return entry.starved == watched.starved && entry.index == watched.index &&
         entry.row_end == watched.row_end && entry.view_first == watched.view_first &&
         entry.view_last == watched.view_last && entry.epoch == watched.epoch &&
-        entry.reference == watched.reference && entry.drift_clear == watched.drift_clear &&
+        entry.air_reference == watched.air_reference && entry.drift_clear == watched.drift_clear &&
         entry.flags == watched.flags;
   endfunction
 
@@ -607,7 +607,7 @@ module pmd_neighbour_flow_formal
         pixel.tag.view_first == watched.tag.view_first &&
         pixel.tag.view_last == watched.tag.view_last && pixel.tag.epoch == watched.tag.epoch &&
         pixel.tag.flags == watched.tag.flags && pixel.starved == watched.starved &&
-        pixel.row_pixels == watched.row_pixels && pixel.reference == watched.reference &&
+        pixel.row_pixels == watched.row_pixels && pixel.air_reference == watched.air_reference &&
         pixel.drift_clear == watched.drift_clear;
   endfunction
 
@@ -891,7 +891,7 @@ module pmd_neighbour_flow_formal
             assert (!CHECK_ORDER || last_tag_q == watched_q.tag);
             assert (watched_rows_q == '0 && !watched_ended_q);
             assert (!CHECK_ORDER || u_neighbour.look_q.starved == watched_q.starved);
-            assert (!CHECK_ORDER || (u_neighbour.look_q.reference == watched_q.reference &&
+            assert (!CHECK_ORDER || (u_neighbour.look_q.air_reference == watched_q.air_reference &&
                                      u_neighbour.look_q.drift_clear == watched_q.drift_clear));
           end
           PLACE_STEP: begin

@@ -153,7 +153,7 @@ module tb_binning;
       pixel.row_pixels     = ROW_PIXELS_W'(width);
       pixel.correct        = correct;
       pixel.members        = MEMBER_W'(1);
-      pixel.reference      = 1'($urandom);
+      pixel.air_reference      = 1'($urandom);
       pixel.drift_clear    = clear && p == 0;
       if (pad) begin
         pixel.tag.flags[FLAG_PADDED] = 1'b1;
@@ -268,7 +268,7 @@ module tb_binning;
         beat.pixel.flux           = (k == 0) ? flux : '0;
         beat.pixel.binned         = 1'b1;
         beat.pixel.correct        = correct;
-        beat.pixel.reference      = c < drift_left[epoch] || c + drift_right[epoch] >= block_width;
+        beat.pixel.air_reference      = c < drift_left[epoch] || c + drift_right[epoch] >= block_width;
         beat.pixel.drift_clear    = clear && k == 0;
         beat.pixel.members        = MEMBER_W'(good);
         beat.pixel.starved        = (good != 0) ? starved : '0;

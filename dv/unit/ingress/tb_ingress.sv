@@ -101,7 +101,7 @@ module tb_ingress
   `PMD_TB_TAG_OUT(pix, pixel.tag)
   assign pix_flux_o        = pixel.flux;
   assign pix_count_o       = pixel.count;
-  assign pix_reference_o   = pixel.reference;
+  assign pix_reference_o   = pixel.air_reference;
   assign pix_drift_clear_o = pixel.drift_clear;
 
   assign rec_view_o     = record.view;

@@ -70,7 +70,7 @@ module tb_log_norm
     window_pixel.correct     = in_correct_i;
     window_pixel.binned      = in_binned_i;
     window_pixel.members     = in_members_i;
-    window_pixel.reference   = in_reference_i;
+    window_pixel.air_reference   = in_reference_i;
     window_pixel.drift_clear = in_drift_clear_i;
     window_pixel.starved     = in_starved_i;
     window_pixel.count       = in_count_i;

@@ -105,7 +105,7 @@ module tb_neighbour
     in_pixel.count          = in_count_i;
     // The unit ignores the input sequence number, so its random bits also serve as the drift
     // bits, which the units only pass on.
-    in_pixel.reference      = in_seq_i[0];
+    in_pixel.air_reference      = in_seq_i[0];
     in_pixel.drift_clear    = in_seq_i[1] && in_view_first_i;
   end
 
