@@ -20,7 +20,8 @@ still run in ``make test`` on the simulator, but CI no longer runs them on Veril
 rewrites ``dv/coverage_skip.txt`` from its run folders: it keeps the runs that hit the most points
 for their cost until every point is hit, and drops any kept run that the later ones make
 redundant. A run that is not named in the file is measured, so new runs join the short list as
-they are added. A change of the RTL
+they are added. The file names only runs of the CI list. A skipped run that moves to the full list
+is taken out of it by hand, and the short list stays as it was. A change of the RTL
 or the tests can leave a point that only a skipped run reaches, and the report then fails on it,
 so the selection is made again after such a change. ``make coverage COVERAGE_LIST=full`` measures the CI list and
 the full list together, as ``make regression`` runs them. The runs start longest first, by the
