@@ -155,15 +155,32 @@ module pmd_air_drift
     assign low      = (estimate < scaled) ? estimate : scaled;
     assign high     = (estimate < scaled) ? scaled : estimate;
 
-    // An update moves the estimate toward v << 16 and never past it.
+    // An update moves the estimate toward v << 16 and never past it. The bounds are kept in
+    // registers, because $past of combinational terms is sampled late on the coverage simulator.
+    logic [1:0] bound_due_q;
+    logic signed [DRIFT_ESTIMATE_W-1:0] low_q;
+    logic signed [DRIFT_ESTIMATE_W-1:0] high_q;
+    logic signed [DRIFT_ESTIMATE_W-1:0] low_due_q;
+    logic signed [DRIFT_ESTIMATE_W-1:0] high_due_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bound_due_q <= '0;
+      end else begin
+        bound_due_q <= {bound_due_q[0], update_valid_i && update_bin_i == BIN_W'(b)};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      low_q      <= low;
+      high_q     <= high;
+      low_due_q  <= low_q;
+      high_due_q <= high_q;
+    end
+
     a_update_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     update_valid_i && update_bin_i == BIN_W'(b)
-                     |-> ##2 estimate >= $past(
-        low, 2
-    ) && estimate <= $past(
-        high, 2
-    ))
+                     bound_due_q[1] |-> estimate >= low_due_q && estimate <= high_due_q)
     else $error("drift estimate of bin %0d left the range of its update", b);
 
     a_update_only :
@@ -175,14 +192,26 @@ module pmd_air_drift
     else $error("drift estimate of bin %0d changed without an update or clear", b);
 
     logic signed [DRIFT_VALUE_W-1:0] copy_value;
+    logic                            copy_due_q;
+    logic signed [DRIFT_VALUE_W-1:0] copy_value_q;
 
     assign copy_value = start_clear_i ? '0 : DRIFT_VALUE_W'(estimate >>> DRIFT_EXTRA_W);
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_due_q <= 1'b0;
+      end else begin
+        copy_due_q <= start && start_copy_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      copy_value_q <= copy_value;
+    end
+
     a_copy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     start && start_copy_i |=> offset_q[b] == $past(
-        copy_value
-    ))
+                     copy_due_q |-> offset_q[b] == copy_value_q)
     else $error("drift offset of bin %0d is not the estimate at the start", b);
 
     a_clear :
