@@ -51,6 +51,7 @@ UNIT_TESTS = {
     "pmd_regs": "top.flux_normalization",
     "pmd_reset_sync": "top.random_start",
     "pmd_binning": "unit.binning",
+    "pmd_air_drift": "unit.air_drift",
 }
 
 # CANDIDATE LINES
@@ -484,7 +485,21 @@ def changed_lines(commit):
     return keys
 
 
-def draw_rows(rows, wanted, source, units=None, since=None, tests=None):
+def lines_written_by(commits, names):
+    """Keys of the lines of the named rtl/ files that git blame -w gives to one of commits."""
+    wanted = [commit.lower() for commit in commits]
+    keys = set()
+    for name in names:
+        command = ["git", "-C", str(ROOT), "blame", "-w", "--porcelain", "--", name]
+        result = subprocess.run(command, capture_output=True, text=True, check=True)
+        for line in result.stdout.splitlines():
+            header = re.match(r"^([0-9a-f]{40}) \d+ (\d+)", line)
+            if header and any(header.group(1).startswith(commit) for commit in wanted):
+                keys.add(f"{name}:{header.group(2)}")
+    return keys
+
+
+def draw_rows(rows, wanted, source, units=None, since=None, tests=None, skip_commits=None):
     """Rows for wanted[kind] more lines of each class, numbered after the last id."""
     taken = {(row["file"], row["old"]) for row in rows}
     by_key = {f"rtl/{path.name}:{number}": (path, number, text, kind)
@@ -492,6 +507,10 @@ def draw_rows(rows, wanted, source, units=None, since=None, tests=None):
     if since is not None:
         changed = changed_lines(since)
         by_key = {key: value for key, value in by_key.items() if key in changed}
+    if skip_commits:
+        names = sorted({key.rsplit(":", 1)[0] for key in by_key})
+        skipped = lines_written_by(skip_commits, names)
+        by_key = {key: value for key, value in by_key.items() if key not in skipped}
     next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     added = []
     for kind in ("control", "data"):
@@ -549,6 +568,21 @@ FEATURE_DRAWS = {
         "since": "09eb127",
         "tests": {"pmd_ingress": "neighbour.row_wide", "pmd_view_seq": "binning.alone"},
     },
+    # Only the lines changed since e00705b are drawn, less those that git blame -w gives to the
+    # in-flight change of binning, which landed after that commit as well (d738794 and 296bea9
+    # in rtl/, the others touch the top only). The loader did not change with drift, and the
+    # neighbour unit and the rate corrector only carry the drift bits, so none of the three has a
+    # candidate. The registers' and the view sequencer's usual tests leave drift off.
+    "drift": {
+        "seed": "pmd_drift_1",
+        "first_id": 67,
+        "rows": 10,
+        "units": ["pmd_air_drift", "pmd_log_norm", "pmd_view_seq", "pmd_ingress", "pmd_regs",
+                  "pmd_binning", "pmd_neighbour", "pmd_rate_corr"],
+        "since": "e00705b",
+        "skip_commits": ["d738794", "296bea9", "798e806", "afae4b3"],
+        "tests": {"pmd_regs": "drift.register_reads", "pmd_view_seq": "drift.air_reload_under_traffic"},
+    },
 }
 
 
@@ -577,7 +611,8 @@ def command_draw_feature(arguments):
         wanted[row["class"]] -= 1
     seed = arguments.seed or feature["seed"]
     source = random_source(pathlib.Path(arguments.build), seed)
-    added = draw_rows(rows, wanted, source, units, feature.get("since"), feature.get("tests"))
+    added = draw_rows(rows, wanted, source, units, feature.get("since"), feature.get("tests"),
+                      feature.get("skip_commits"))
     if added and int(added[0]["id"][1:]) < feature["first_id"]:
         raise SystemExit(f"the table ends below M{feature['first_id']:02d}, the first id of "
                          f"{arguments.feature}")
