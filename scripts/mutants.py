@@ -555,6 +555,7 @@ FEATURE_DRAWS = {
         "first_id": 44,
         "rows": 10,
         "units": ["pmd_rate_corr", "pmd_cal_loader", "pmd_cal_sink", "pmd_regs", "pmd_view_seq"],
+        "replacements": [77],
     },
     # Only the lines that binning added or rewrote since 09eb127 are drawn. The ingress unit test
     # ties the row-mode input low and top.malformed_views leaves binning off, so those units take
