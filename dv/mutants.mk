@@ -16,6 +16,7 @@ MUTANTS_RUN = $(MUTANTS_STOP) $(PYTHON) scripts/mutants.py run --build $(BUILD)/
 # tests added for rows that survived their first test
 $(eval $(call sv_unit,mutants.ram_tiling,tb_ram_tiling,dv/unit/ram_tiling/files.f,1,+define+PMD_MACROS))
 $(eval $(call top_test,mutants.third_load,default,test_mutants_extra,test_third_load_under_traffic,))
+$(eval $(call top_test,mutants.read_only_writes,default,test_mutants_extra,test_read_only_writes,))
 
 MUTANTS_FULL_DIR := $(BUILD)/mutants-full
 
