@@ -99,6 +99,28 @@ changed lines idle. ``unit.ingress`` ties the row-mode input low, so the ingress
 off. ``top.malformed_views`` leaves binning off, so the view sequencer's rows run
 ``binning.alone``. Every test of the draw is in the CI list.
 
+Air-drift tracking drew M67 to M76 with the seed ``pmd_drift_1``. Its entry also names e00705b as
+``since``, but the in-flight change of binning (d738794 and 296bea9 in ``rtl/``) landed after that
+commit too. The entry therefore lists those commits under ``skip_commits``, and a changed line that
+``git blame -w`` gives to one of them is not drawn. Five lines of ``pmd_binning`` left the draw
+this way: the two flags of an owed block, the owed flag, the in-flight delta of a beat and the
+delta of a past beat. The units are ``pmd_air_drift``, which drift added, and ``pmd_log_norm``,
+``pmd_view_seq``, ``pmd_ingress``, ``pmd_regs``, ``pmd_binning``, ``pmd_neighbour`` and
+``pmd_rate_corr``, which it changed. Some changed units have no candidate line:
+
+* The neighbour unit and the rate corrector only carry ``air_reference`` and ``drift_clear`` with
+  the payload, and the neighbour unit's other new lines are assertions.
+* ``pmd_cal_loader`` did not change with drift, because the AIR table it loads was already there.
+  It is not in the entry.
+* ``pmd_top`` (the header drift fields and the register reads of the offsets and estimates), the
+  package and the payload fields stay out, as in every draw.
+
+The rows of ``pmd_air_drift`` run ``unit.air_drift``, which joined the script's map of unit tests
+with this draw. ``unit.log_norm``, ``unit.ingress`` and ``unit.binning`` drive the drift fields,
+so those units keep their tests. ``top.flux_normalization`` and ``top.malformed_views`` leave
+drift off, so the register rows run ``drift.register_reads`` and the view sequencer's rows run
+``drift.air_reload_under_traffic``. Both are in the CI list.
+
 Results
 -------
 
@@ -115,7 +137,16 @@ commit with the arguments of ``make mutants-full`` and their ids
 (``scripts/mutants.py run --build build/mutants-full --wall-limit 600 --known
 dv/known_issues.txt --jobs 3 M56 ... M65``). The six baselines and ten rows took 293 seconds
 with three runs at a time, at a one-minute load average of 13 to 14 from other jobs. The
-longest row was M58 (199 seconds). All 60 rows have not been run together since.
+longest row was M58 (199 seconds).
+
+The ten rows of drift were committed in b4a27ef, and the replacement M77 in 64da623, before any
+of them ran. Each row then ran by its own target (``make mutant-M67`` to ``make mutant-M77``), one
+target at a time with the row and its baseline side by side. Every drift row was killed by its
+first test. The longest were M69 (49 seconds, until the watchdog of ``unit.log_norm`` fired),
+M70 (32 seconds) and M75 (25 seconds), and the rows of ``unit.air_drift``, ``unit.ingress`` and
+``unit.binning`` took 1 to 4 seconds each. M77 survived ``top.flux_normalization`` in 11 seconds,
+and after its new test ``make mutant-M77`` killed it in 9 seconds. All 70 rows have not been run
+together since.
 
 The first run of all rows after pile-up correction failed. M06 and M21 had lost their lines, and
 ``unit.neighbour`` failed on the unchanged copy, because its testbench still packed the modes of
@@ -461,13 +492,13 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``copy  = 1'b1;``
      - miter
      - equivalent
-   * - M53
-     - view_seq
-     - 164
-     - ``in_flight_q[e] + 1'b1``
-     - ``in_flight_q[e] + 1'b0``
-     - top.malformed_views
-     - killed
+   * - M77
+     - regs
+     - 187
+     - ``writable = 1'b0;``
+     - ``writable = 1'b1;``
+     - mutants.read_only_writes
+     - killed (new test)
    * - M54
      - regs
      - 446
@@ -552,6 +583,76 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``first.count[b] - second.count[b]``
      - unit.binning
      - killed
+   * - M67
+     - air_drift
+     - 91
+     - ``if (start && start_clear_i) begin``
+     - ``if (!(start && start_clear_i)) begin``
+     - unit.air_drift
+     - killed
+   * - M68
+     - ingress
+     - 193
+     - ``left_column_q < drift_left_q``
+     - ``left_column_q >= drift_left_q``
+     - unit.ingress
+     - killed
+   * - M69
+     - log_norm
+     - 459
+     - ``subtract_valid_q && subtract_first && start_pending_q``
+     - ``subtract_valid_q && subtract_first``
+     - unit.log_norm
+     - killed
+   * - M70
+     - view_seq
+     - 152
+     - ``end else if (header_accept_i) begin``
+     - ``end else if (!(header_accept_i)) begin``
+     - drift.air_reload_under_traffic
+     - killed
+   * - M71
+     - binning
+     - 238
+     - ``(state_q == STATE_FLUSH) ? flush_pair_q : in_pair``
+     - ``(state_q != STATE_FLUSH) ? flush_pair_q : in_pair``
+     - unit.binning
+     - killed
+   * - M72
+     - air_drift
+     - 48
+     - ``DIFFERENCE_W'(scaled_value) - DIFFERENCE_W'(update_estimate)``
+     - ``DIFFERENCE_W'(scaled_value) + DIFFERENCE_W'(update_estimate)``
+     - unit.air_drift
+     - killed
+   * - M73
+     - regs
+     - 324
+     - ``mapped  = 1'b1;``
+     - ``mapped  = 1'b0;``
+     - drift.register_reads
+     - killed
+   * - M74
+     - ingress
+     - 341
+     - ``left_column_q + 1'b1``
+     - ``left_column_q + 1'b0``
+     - unit.ingress
+     - killed
+   * - M75
+     - log_norm
+     - 501
+     - ``LINE_W'(subtract_level_q) - LINE_W'(offset)``
+     - ``LINE_W'(subtract_level_q) + LINE_W'(offset)``
+     - unit.log_norm
+     - killed
+   * - M76
+     - air_drift
+     - 98
+     - ``start_clear_i ? '0 : estimate_q[b][DRIFT_ESTIMATE_W-1-:DRIFT_VALUE_W]``
+     - ``start_clear_i ? estimate_q[b][DRIFT_ESTIMATE_W-1-:DRIFT_VALUE_W] : '0``
+     - unit.air_drift
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
@@ -561,16 +662,20 @@ proved equivalent (M12 by eqy and M01 by a miter), 1 is waived and none survives
 rows of charge-sharing compensation, 9 were killed by their first test and M41 was proved
 equivalent by a miter. The first of those kills came from every test of the row's unit,
 ``test_charge_sharing`` of ``unit.log_norm`` and the release checks of ``unit.neighbour``
-included. Of the ten rows of pile-up correction, 9 were killed by their first test and M52 was
-proved equivalent by a miter. Every one of the ten rows of binning was killed by its first test.
+included. Of the ten rows of pile-up correction, 8 were killed by their first test, M77 by a test
+added for it, and M52 was proved equivalent by a miter. Every one of the ten rows of binning was
+killed by its first test.
 M58 tripped the in-flight assertions of ``pmd_view_seq`` and ``pmd_top`` and then the
 testbench's cycle limit (LOAD_STATUS still busy after 200,000 cycles), and M63 tripped the
 in-flight assertion of ``pmd_top``. M57 was killed by ``test_charge_sharing`` of
 ``unit.log_norm``, because the inverted block test clamps the share level of every pixel,
 blocks or not, and the first checks to fail were those of a charge-sharing pixel. M59 lies on the
 mode-fault line that binning extended, but its fault falls on the pile-up term, and
-``test_pileup_image`` of ``unit.cal_loader`` caught it. The table holds 60 rows, 55 killed, 4
-proved equivalent and 1 waived. Six rows left the table:
+``test_pileup_image`` of ``unit.cal_loader`` caught it. Every one of the ten rows of drift was
+killed by its first test. M69 holds the first pixel of every view at the offset-subtract stage,
+so the first case of ``unit.log_norm`` stopped on its watchdog. M73 was caught by the PSLVERR of a
+DRIFT_OFFSET read and M70 by an output mismatch after the AIR reload. The table holds 70 rows, 65
+killed, 4 proved equivalent and 1 waived. Seven rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -594,6 +699,16 @@ proved equivalent and 1 waived. Six rows left the table:
   takes the change of each binned block in the same sum. It had been killed by the new test
   mutants.third_load. M66 (cal_loader, line 108, the loaded bit of an AIR descriptor) was drawn
   in its place with the seed ``pmd_mutants_5`` and is killed by unit.cal_loader.
+* M53 (view_seq, line 164, ``in_flight_q[e] <= in_flight_q[e] + 1'b1;`` to
+  ``in_flight_q[e] <= in_flight_q[e] + 1'b0;``). Its line is gone since the in-flight change of
+  binning rewrote the count of an epoch as one sum of the steps of each cycle. It had been killed
+  by top.malformed_views. M77 (regs, line 187, the default ``writable = 1'b0;`` of the register
+  decode) was drawn in its place with the seed ``pmd_pileup_2`` and is in the ``replacements`` of
+  the pile-up entry.
+
+We looked up every row of the table with the script's locate rule on the text of 711d3b3, before
+M53 was removed. M53 was the only row whose line was gone, and no other row's count of identical
+lines had changed, so each of them still falls on the line it was drawn on.
 
 Survivors
 ---------
@@ -605,6 +720,14 @@ Survivors
   stores data correctly. They change only the area. The new test mutants.ram_tiling
   (``dv/unit/ram_tiling/tb_ram_tiling.sv``) checks, with macros mapped, that each memory uses
   the macro kind of least footprint, computed in the testbench from the macro sizes.
+* M77 survived top.flux_normalization, which writes no read-only register. With ``writable`` set
+  by default, a write to a read-only register ends without PSLVERR, which the register map
+  forbids. The new test mutants.read_only_writes (``dv/top/test_mutants_extra.py``) sends two
+  views, then writes three patterns to every offset that the register map gives as RO (one word a
+  flag, material and bin) and reads each back. The testbench compares the PSLVERR of every write and
+  the data of every read with the model. The test takes about 8 seconds and is in the CI list.
+  Its list of RO offsets is written out from the register map, so a read-only register added
+  later must join it by hand.
 * M16, until its line was gone, survived top.malformed_views and also
   loader.second_full_load_under_traffic. An epoch whose in-flight count never falls only blocks
   the load after next, so the new test mutants.third_load (``dv/top/test_mutants_extra.py``) runs
