@@ -57,7 +57,7 @@ typedef struct packed {
   tag_t                                        tag;
   logic [pmd_pkg::FLUX_W-1:0]                  flux;
   logic [ROW_PIXELS_W-1:0]                     row_pixels;
-  logic                                        air_reference;  // in the output geometry
+  logic                                        air_reference;  // of the block after pmd_binning
   logic                                        drift_clear;
   logic                                        binned;  // a block of a view with binning
   logic                                        correct;  // apply the charge-sharing products
