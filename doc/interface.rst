@@ -630,7 +630,7 @@ count-rate correction of the same pixel, and n_b the raw counts:
 
 Every spill is computed from the raw counts, whatever the flags of the bins.
 A raw bin that is starved or saturated gives and takes spills like any other
-bin and keeps its flag. |k_b| <= 1, so |s_b| < 2^16 and the sum before the
+bin and keeps its flag. Since abs(k_b) <= 1, abs(s_b) < 2^16 and the sum before the
 clamp lies in (-2^17, 2^18) when spills of either sign meet. Pads have zero
 counts, so their spills are 0.
 
