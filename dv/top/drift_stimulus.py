@@ -242,8 +242,14 @@ class DriftReference:
         self.estimate_history = [[0] for _ in range(bins)]
         self.offset_history = [[0] for _ in range(bins)]
 
-    def commit(self, epoch):
-        self.epochs.append(epoch)
+    def commit(self, epoch, behind=False):
+        """behind: the commit follows the last one before any header, so that no view samples
+        the epoch between them. The next view then clears if either list loaded AIR."""
+        if behind:
+            epoch.loads_air = epoch.loads_air or self.epochs[-1].loads_air
+            self.epochs[-1] = epoch
+        else:
+            self.epochs.append(epoch)
         return len(self.epochs) - 1
 
     # UNITS

@@ -16,12 +16,14 @@ from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE
 from neighbour_stimulus import BUILD2, MODES, build_config, view_by_number, views_out
 from pileup_stimulus import plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, IRQ_COMMIT_DONE, IRQ_ENABLE, LOADED,
-                    MODE_CHARGE_SHARING, MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS,
-                    VIEW_CLOSE_TIMEOUT, TestbenchError)
+from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
+                    LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING,
+                    MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS, VIEW_CLOSE_TIMEOUT,
+                    TestbenchError)
 from test_binning import binned_view_cycles
 from test_neighbour import record_predictions, wait_until
 from test_pileup import throughput_degree
+from test_protocol import wait_list_read
 from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
                          quiet_after_reset)
 from test_resets import report as report_resets
@@ -45,16 +47,18 @@ class Bench:
     watch: DriftWatch
     snapshots: list = dataclasses.field(default_factory=list)
 
-    async def commit(self, modes, drift, descriptors=(), tables=None, **changes):
-        """A list with the given descriptors that sets MODES and DRIFT, and its epoch."""
+    async def commit(self, modes, drift, descriptors=(), tables=None, behind=False, quiesce=False,
+                     **changes):
+        """A list with the given descriptors that sets MODES and DRIFT, and its epoch. behind
+        tells the reference that no header came since the last commit."""
         tables = tables or self.tables
         params = drift_params(tables, modes, drift, **changes)
-        await self.tb.load(list(descriptors), params)
+        await self.tb.load(list(descriptors), params, quiesce=quiesce)
         active = await self.tb.read(ACTIVE_MODES)
         if active != modes:
             raise TestbenchError(f"ACTIVE_MODES reads 0x{active:x}, expected 0x{modes:x}")
         loads_air = any(d.kind == cal.AIR for d in descriptors)
-        self.reference.commit(epoch_of(tables, params, self.pileup, loads_air))
+        self.reference.commit(epoch_of(tables, params, self.pileup, loads_air), behind=behind)
 
     def view(self, pixels, ppv=None, row=None, **options):
         return self.sender.view(pixels, ppv or self.ppv, row or self.row, **options)
@@ -473,6 +477,155 @@ async def test_mode_toggle_backpressure(dut):
     by_number = {result.number: result for result in results}
     assert any(by_number[number_b].offsets), "stimulus: view B copied zero offsets"
     assert_twins(tb, zip((number_a, number_c), twins), ppv // 2, "drift off and on")
+
+
+# TWO COMMITS BETWEEN TWO HEADERS
+def shifted_air(tables, delta):
+    air = [[max(0, min(value + delta, 0xFFFF)) for value in entry] for entry in tables.air]
+    return dataclasses.replace(tables, air=air)
+
+
+# AIR shift of each of the two lists of a case, None for a parameter-only list
+TWO_COMMIT_CASES = (("AIR, then parameters", (120, None), True),
+                    ("parameters, then AIR", (None, -90), True),
+                    ("parameters twice", (None, None), False))
+
+
+@cocotb.test()
+async def test_two_commits_between_headers(dut):
+    """Two lists commit between the headers of views A and B with drift on, one after the other
+    with the input idle, while a long idle timeout keeps A open: AIR and then parameters alone,
+    parameters and then AIR, and parameters twice. B clears the estimates in the first two cases
+    and copies those that A left in the third, and it runs with the second list's DRIFT, whose
+    first list had no reference column. Both commits must show at irq_o and in LOAD_STATUS
+    before B is sent, and only B carries NEW_CALIBRATION."""
+    seed = 1016
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2))
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    bench.view(scene.pixels(ppv, row, (3, 2), 1.06))
+    await bench.snapshot()
+    tables = bench.tables
+    drifts = ((0, 0, 0), (3, 2, 2))
+    triples = []
+    for name, deltas, clears in TWO_COMMIT_CASES:
+        await set_timeout(tb, 40_000)
+        number_a = bench.view(scene.pixels(ppv, row, (3, 2), 0.96))
+        await tb.wait_input_sent()
+        headers = len(tb.header_cycles)
+        header_a = tb.header_cycles[-1]
+        commits = len(tb.commit_cycles)
+        for index, (delta, drift) in enumerate(zip(deltas, drifts)):
+            descriptors = []
+            if delta is not None:
+                tables = shifted_air(tables, delta)
+                descriptors = [air_descriptor(tables)]
+            await bench.commit(MODE_DRIFT, drift, descriptors, tables, behind=index > 0)
+            status = await tb.read(LOAD_STATUS)
+            assert not status & (LOAD_BUSY | LOAD_PENDING), \
+                f"{name}: LOAD_STATUS 0x{status:08x} after list {index + 1}"
+        seen = tb.commit_cycles[commits:]
+        tb.log.info("%s: header A at cycle %d, commits seen at %s", name, header_a, seen)
+        assert len(tb.header_cycles) == headers, f"{name}: a header was accepted between the lists"
+        assert len(seen) == 2 and min(seen) > header_a, \
+            f"{name}: commits at {seen} against header A at {header_a}"
+
+        number_b = bench.view(scene.pixels(ppv, row, (3, 2), 0.96))
+        await wait_until(tb, lambda: len(tb.header_cycles) > headers, "header of view B")
+        await set_timeout(tb, 500)
+        await bench.snapshot()
+        number_c = bench.view(scene.pixels(ppv, row, (3, 2), 1.03))
+        await bench.snapshot()
+        triples.append((name, clears, (number_a, number_b, number_c)))
+    await tb.finish()
+    results = bench.check()
+
+    by_number = {result.number: result for result in results}
+    for name, clears, numbers in triples:
+        marks = new_calibration_marks(tb, numbers)
+        assert marks == [False, True, False], f"{name}: NEW_CALIBRATION of views A, B and C: {marks}"
+        view_b = by_number[numbers[1]]
+        assert view_b.clears == clears, f"{name}: the reference clears {view_b.clears} at view B"
+        assert any(view_b.offsets) != clears, f"stimulus, {name}: view B copies {view_b.offsets}"
+        assert view_b.updates > 0, f"stimulus, {name}: no reference pixel of view B updated"
+
+
+# CLEARS OF OTHER LISTS
+@cocotb.test()
+async def test_clear_rules(dut):
+    """A list that loads AIR with drift off, whose first view clears the estimates and keeps the
+    offsets, so that the next view with drift on copies 0; a quiesced list that loads AIR; and a
+    list that loads AIR whose DRIFT register is rewritten after its first descriptor read. That
+    list must run with the value written before START, and the next list, which writes no
+    parameter, with the later one, which has no reference column."""
+    seed = 1017
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2))
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    for level in (1.06, 1.05):
+        bench.view(scene.pixels(ppv, row, (3, 3), level))
+    await bench.snapshot()
+    kept_offsets, kept_estimates = bench.snapshots[-1][1]
+
+    # AIR with drift off
+    tables = shifted_air(bench.tables, 100)
+    await bench.commit(0, (2, 2, 2), [air_descriptor(tables)], tables)
+    bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    await bench.snapshot()
+    offsets, estimates = bench.snapshots[-1][1]
+    assert any(kept_estimates) and any(kept_offsets), "stimulus: no estimate or offset moved"
+    assert offsets == kept_offsets, f"DRIFT_OFFSET {offsets} after a view with drift off"
+    assert not any(estimates), f"DRIFT_ESTIMATE {estimates} after a view that cleared"
+    await bench.commit(MODE_DRIFT, (2, 2, 2), tables=tables)
+    copied_zero = bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    await bench.snapshot()
+
+    # quiesced list with AIR
+    tables = shifted_air(tables, -60)
+    await bench.commit(MODE_DRIFT, (2, 2, 3), [air_descriptor(tables)], tables, quiesce=True)
+    quiesced = bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
+    bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
+    await bench.snapshot()
+
+    # DRIFT written after the first descriptor read
+    tables = shifted_air(tables, 40)
+    descriptors = [air_descriptor(tables)]
+    params = drift_params(tables, MODE_DRIFT, (3, 3, 1))
+    base = tb.place_list(descriptors)
+    start = tb.cycle
+    commits = await tb.start_list(descriptors, params, base=base)
+    await wait_list_read(tb, base, start)
+    await tb.write(DRIFT, drift_word(0, 0, 1))
+    await tb.wait_list_end()
+    await tb.wait_commit(commits)
+    await tb.cycles(EVENT_LAG + 2)
+    bench.reference.commit(epoch_of(tables, params, bench.pileup, loads_air=True))
+    late = bench.view(scene.pixels(ppv, row, (3, 3), 0.97))
+    await bench.snapshot()
+    moved = bench.snapshots[-1][1][1]
+    commits = await tb.start_list([])
+    await tb.wait_list_end()
+    await tb.wait_commit(commits)
+    await tb.cycles(EVENT_LAG + 2)
+    bench.reference.commit(epoch_of(tables, drift_params(tables, MODE_DRIFT, (0, 0, 1)),
+                                    bench.pileup))
+    bench.view(scene.pixels(ppv, row, (3, 3), 1.05))
+    await bench.snapshot()
+    await tb.finish()
+    results = bench.check()
+
+    by_number = {result.number: result for result in results}
+    assert bench.snapshots[-1][1][1] == moved, "an estimate moved with no reference column"
+    for number, clears, what in ((copied_zero, False, "the first view with drift on after the clear"),
+                                 (quiesced, True, "the first view after the quiesced list"),
+                                 (late, True, "the first view after the late DRIFT write")):
+        result = by_number[number]
+        assert result.clears == clears and not any(result.offsets) and result.updates > 0, \
+            f"stimulus: {what} clears {result.clears}, copies {result.offsets}, " \
+            f"{result.updates} updates"
 
 
 # REFERENCE COLUMNS
