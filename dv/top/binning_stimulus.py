@@ -4,9 +4,10 @@ import numpy as np
 
 import calibration as cal
 from calibration import AIR, MAP, Descriptor
-from neighbour_stimulus import ModesMixin, q15, view_by_number, views_out
-from pileup_stimulus import CORNER, EDGE, plausible_table, pileup_descriptor
-from pmd_tb import MODE_CHARGE_SHARING, MODE_PILEUP, Stream, Testbench, TestbenchError
+from neighbour_stimulus import BUILD2, MODES, ModesMixin, build_config, q15, view_by_number, views_out
+from pileup_stimulus import CORNER, EDGE, full_list, plausible_table
+from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP, Stream,
+                    Testbench, TestbenchError)
 
 MODE_BINNING = 1 << 2
 ALL_MODES = MODE_CHARGE_SHARING | MODE_PILEUP | MODE_BINNING
@@ -52,13 +53,42 @@ def layout_list(calibration):
     return [Descriptor(AIR, images[AIR]), Descriptor(MAP, images[MAP])]
 
 
-def full_list(calibration, seed, groups=None):
-    """Every copied table, a PILEUP table and the given groups (those of the map if None), so
-    that a later list may turn any mode on."""
-    descriptors = cal.table_list(calibration, coef_groups=groups)
-    table = plausible_table(calibration.cfg, seed)
-    descriptors.insert(len(cal.COPY_TABLES), pileup_descriptor(calibration.cfg, table))
-    return descriptors
+# FIRST SET
+@dataclasses.dataclass
+class FirstSet:
+    tb: object
+    physical: object  # the set by physical pixel
+    tables: object  # the set as loaded, by block when binning is on
+    pileup: list
+
+
+async def check_modes(tb, modes):
+    active = await tb.read(ACTIVE_MODES)
+    if active != modes:
+        raise TestbenchError(f"ACTIVE_MODES reads 0x{active:x}, expected 0x{modes:x}")
+
+
+async def first_set(dut, seed, testbench, make_params, ppv, row, modes, degree=1, groups=2,
+                    bad=None, timeout=500, max_cycles=600_000, physical=None, registers=(),
+                    after=()):
+    """Reset, then a first list of every table, a PILEUP table and every group of the pixel map,
+    so that a later list may turn any mode on. AIR and MAP are laid out for blocks of rows of
+    row pixels when binning is on. make_params(tables, modes) gives the staging parameters,
+    registers are read after the reset and after once the list has committed."""
+    config = build_config(dut)
+    tb = testbench(dut, seed=seed, config=config, max_cycles=max_cycles)
+    await tb.start()
+    await tb.check_registers([BUILD0, BUILD1, BUILD2, MODES, ACTIVE_MODES, LOADED, *registers])
+    if physical is None:
+        physical = cal.make(config, seed, degree=degree, groups=groups,
+                            bad=None if bad is None else set(bad))
+    tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
+    pileup = plausible_table(config, seed)
+    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
+    await tb.load(full_list(tables, pileup, cal.groups_of(physical)), make_params(tables, modes))
+    await check_modes(tb, modes)
+    await tb.check_registers([MODES, LOADED, *after])
+    return FirstSet(tb, physical, tables, pileup)
 
 
 # GEOMETRY

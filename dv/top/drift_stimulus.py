@@ -4,13 +4,12 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import calibration as cal
-from calibration import AIR, MAP, Descriptor
-from neighbour_stimulus import ModesMixin, compensate, q15, views_out
-from pileup_stimulus import CORNER, EDGE, pileup_descriptor
+from binning_stimulus import MODE_BINNING, SUMMARY_NEW_CALIBRATION, mode_params
+from calibration import AIR, Descriptor
+from neighbour_stimulus import ModesMixin, compensate, views_out
 from pmd_model import DriftReads, arith
 from pmd_tb import MODE_CHARGE_SHARING, MODE_PILEUP, Stream, Testbench, TestbenchError
 
-MODE_BINNING = 1 << 2
 MODE_DRIFT = 1 << 3
 ALL_MODES = MODE_CHARGE_SHARING | MODE_PILEUP | MODE_BINNING | MODE_DRIFT
 
@@ -20,9 +19,6 @@ DRIFT_OFFSET = 0x380
 DRIFT_ESTIMATE = 0x3A0
 
 # FIELDS
-SUMMARY_NEW_CALIBRATION = 1 << 4
-SUMMARY_ROW_WIDE = 1 << 6
-
 ESTIMATE_HIDDEN = 11  # low bits of d_b that DRIFT_ESTIMATE leaves out
 ESTIMATE_SCALE = 16  # d_b is v_b << 16
 WORD = 0xFFFFFFFF
@@ -39,7 +35,9 @@ class DriftMixin(ModesMixin):
 
 
 class DriftTestbench(DriftMixin, Testbench):
-    pass
+    def __init__(self, dut, **options):
+        super().__init__(dut, **options)
+        self.drift_watch = DriftWatch(self)
 
 
 def drift_word(left, right, shift):
@@ -47,30 +45,17 @@ def drift_word(left, right, shift):
 
 
 def drift_params(calibration, modes, drift=(2, 2, 3), **changes):
-    """Staging parameters with MODES and DRIFT; the charge-sharing gains go with that mode."""
-    params = dict(calibration.params(), modes=modes, drift=tuple(drift))
-    if modes & MODE_CHARGE_SHARING:
-        bins = calibration.cfg.BINS
-        params["edge_gain"] = [q15(k) for k in EDGE[:bins]]
-        params["corner_gain"] = [q15(k) for k in CORNER[:bins]]
-    params.update(changes)
-    return params
+    """Staging parameters with MODES, DRIFT and the gains of the modes."""
+    return mode_params(calibration, modes, drift=tuple(drift), **changes)
 
 
 def air_descriptor(calibration):
     return Descriptor(AIR, calibration.images()[AIR])
 
 
-def layout_descriptors(calibration):
-    images = calibration.images()
-    return [Descriptor(AIR, images[AIR]), Descriptor(MAP, images[MAP])]
-
-
-def full_list(calibration, pileup_table, groups=None):
-    """Every copied table, the PILEUP table and the given groups (those of the map if None)."""
-    descriptors = cal.table_list(calibration, coef_groups=groups)
-    descriptors.insert(len(cal.COPY_TABLES), pileup_descriptor(calibration.cfg, pileup_table))
-    return descriptors
+def drift_registers(bins):
+    """DRIFT_OFFSET and DRIFT_ESTIMATE of every bin, in the order that read_drift reads them."""
+    return [base + 4 * b for b in range(bins) for base in (DRIFT_OFFSET, DRIFT_ESTIMATE)]
 
 
 async def read_drift(tb, check=True):

@@ -237,9 +237,10 @@ async def accepted(tb, descriptors, params, quiesce=False):
     return status
 
 
-def full_list(calibration, pileup_table=None):
-    """Every copied table, PILEUP when a table is given, and the groups of the map."""
-    descriptors = cal.table_list(calibration)
+def full_list(calibration, pileup_table=None, groups=None):
+    """Every copied table, PILEUP when a table is given, and the given groups (those of the map
+    if None)."""
+    descriptors = cal.table_list(calibration, coef_groups=groups)
     if pileup_table is not None:
         descriptors.insert(len(cal.COPY_TABLES), pileup_descriptor(calibration.cfg, pileup_table))
     return descriptors

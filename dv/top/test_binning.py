@@ -9,55 +9,33 @@ from cocotb.triggers import RisingEdge
 import calibration as cal
 from binning_stimulus import (ALL_MODES, IRQ_ROW_WIDE, MODE_BINNING, STATUS_IN_FLIGHT,
                               SUMMARY_NEW_CALIBRATION, BinningTestbench, Views, bad_set, binned,
-                              block_count, class_counts, differing, frame, full_list, layout_list,
-                              mode_params)
+                              block_count, check_modes, class_counts, differing, first_set, frame,
+                              layout_list, mode_params)
 from calibration import AIR, BAD, MAP, RATE, Descriptor
 from drift_stimulus import (DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, DriftWatch, drift_word,
                             read_drift)
-from neighbour_stimulus import (BUILD2, MODES, ModesMixin, build_config, view_by_number,
-                                views_out)
-from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, refused,
-                             spread_counts, start_pending_list)
+from neighbour_stimulus import MODES, ModesMixin, build_config, view_by_number, views_out
+from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, full_list,
+                             plausible_table, refused, spread_counts, start_pending_list)
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
-                    IRQ_STATUS, LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING,
-                    MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT,
-                    TestbenchError)
+from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS, LOAD_BUSY,
+                    LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
+                    PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_neighbour import check_mode_accuracy, record_predictions, wait_until
 from test_pileup import PileupSetup, PileupSoak
 from test_protocol import wait_list_read
-from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
-                         quiet_after_reset)
+from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset,
+                         reset_padding, reset_queues_full)
 from test_resets import report as report_resets
 from test_soak import soak
 from test_throughput import TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cycles
 
 
 # BENCH
-async def binning_bench(dut, seed, ppv=256, row=16, modes=MODE_BINNING, degree=1, groups=2,
-                        bad=None, timeout=500, max_cycles=600_000, physical=None):
-    """Reset, then a first list of every table with the given modes. AIR and MAP are laid out
-    for blocks of rows of row pixels when binning is on."""
-    config = build_config(dut)
-    tb = BinningTestbench(dut, seed=seed, config=config, max_cycles=max_cycles)
-    await tb.start()
-    await tb.check_registers([BUILD0, BUILD1, BUILD2, MODES, ACTIVE_MODES, LOADED])
-    if physical is None:
-        physical = cal.make(config, seed, degree=degree, groups=groups,
-                            bad=None if bad is None else set(bad))
-    tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
-    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
-    # every group of the pixel map, so that a later list may turn binning off
-    await tb.load(full_list(tables, seed, cal.groups_of(physical)), mode_params(tables, modes))
-    await check_modes(tb, modes)
-    await tb.check_registers([MODES, LOADED])
-    return tb, physical, tables, Views(tb, physical, seed)
-
-
-async def check_modes(tb, modes):
-    active = await tb.read(ACTIVE_MODES)
-    if active != modes:
-        raise TestbenchError(f"ACTIVE_MODES reads 0x{active:x}, expected 0x{modes:x}")
+async def binning_bench(dut, seed, ppv=256, row=16, modes=MODE_BINNING, **options):
+    """The first set of first_set with MODES and the gains of the modes, and views of it."""
+    setup = await first_set(dut, seed, BinningTestbench, mode_params, ppv, row, modes, **options)
+    return setup.tb, setup.physical, setup.tables, Views(setup.tb, setup.physical, seed)
 
 
 async def commit(tb, tables, modes, layout=False, **changes):
@@ -627,35 +605,23 @@ async def test_reset_under_traffic(dut):
     physical = cal.make(config, seed, groups=2)
     tables = binned(physical, ppv, row)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=500)
-    await tb.load(full_list(tables, seed, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, plausible_table(config, seed), cal.groups_of(physical)),
+                  mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed)
     failures = []
 
     tb.set_backpressure(0.2, burst=4)
     for _ in range(3):
         views.send(views.phantom(ppv), ppv, row, True)
-    await wait_until(tb, lambda: tb.output_beats >= 64 + 20, "output traffic")
-    tb.set_backpressure(0)
-    tb.sink.pause = True
-    await tb.cycles(2000)
-    stalled = bool(dut.s_axis_tvalid.value) and not bool(dut.s_axis_tready.value)
-    tb.log.info("reset with the input %s", "stalled" if stalled else "flowing")
-    if not stalled:
-        raise TestbenchError("stimulus not in place: the input is not stalled")
-
-    def in_reset(records):
-        tb.sink.pause = False
-        tb.source.clear()
 
     name = "blocks in flight"
     read = Access(3 + 2, False, ACTIVE_MODES, 0)
-    await pulse(tb, name, failures, low_edges=3, assert_phase=0.4, release_phase=0.6, access=read,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_queues_full(tb, name, failures, 64 + 20, read)
     await check_reset_values(tb, failures, name)
     await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=600)
-    await tb.load(full_list(tables, seed + 1, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, plausible_table(config, seed + 1), cal.groups_of(physical)),
+                  mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed + 1, first=5000)
     views.send(views.phantom(ppv), ppv, row, True)
     await tb.drain()
@@ -669,21 +635,16 @@ async def test_reset_under_traffic(dut):
     accepted = tb.input_beats
     await wait_until(tb, lambda: tb.input_beats >= accepted + ppv // 2, "the truncated view's pixels")
     await tb.cycles(row * 3 * config.BINS)
-    padding = bool(dut.s_axis_tvalid.value) and bool(dut.s_axis_tuser.value) \
-        and not bool(dut.s_axis_tready.value)
-    if not padding or len(tb.header_cycles) != headers + 1:
-        raise TestbenchError("stimulus not in place: the next header is not held by the pads")
     name = "padding"
     write = Access(1 + 2, True, MODES, MODE_BINNING)
-    await pulse(tb, name, failures, low_edges=1, assert_phase=0.7, release_phase=0.2, access=write,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_padding(tb, name, failures, headers, write)
     modes = await tb.read(MODES)
     if modes != MODE_BINNING:
         failures.append(f"{name}: MODES reads {modes} after a write in the first cycle after release")
     await tb.write(IRQ_ENABLE, IRQ_COMMIT_DONE)
     await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=600)
-    await tb.load(full_list(tables, seed + 2, cal.groups_of(physical)), mode_params(tables, MODE_BINNING))
+    await tb.load(full_list(tables, plausible_table(config, seed + 2), cal.groups_of(physical)),
+                  mode_params(tables, MODE_BINNING))
     views = Views(tb, physical, seed + 2, first=7000)
     tb.set_backpressure(0.2, burst=4)
     for _ in range(2):

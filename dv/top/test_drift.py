@@ -6,26 +6,25 @@ import cocotb
 import numpy as np
 
 import calibration as cal
-from binning_stimulus import binned, frame
-from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_BINNING,
-                            MODE_DRIFT, SUMMARY_NEW_CALIBRATION, SUMMARY_ROW_WIDE, DriftMixin,
-                            DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene, Sender, air_descriptor,
-                            check_reads, check_snapshots, compare_with_model, drift_params,
-                            drift_word, epoch_of, full_list, layout_descriptors, read_drift,
+from binning_stimulus import (MODE_BINNING, SUMMARY_NEW_CALIBRATION, SUMMARY_ROW_WIDE, FirstSet,
+                              binned, check_modes, first_set, frame, layout_list)
+from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, DriftMixin,
+                            DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene, Sender,
+                            air_descriptor, check_reads, check_snapshots, compare_with_model,
+                            drift_params, drift_registers, drift_word, epoch_of, read_drift,
                             reference_histories, report, signed_word)
-from neighbour_stimulus import BUILD2, MODES, build_config, view_by_number, views_out
-from pileup_stimulus import plausible_table, spread_counts, start_pending_list
+from neighbour_stimulus import MODES, build_config, view_by_number, views_out
+from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE,
-                    LOAD_BUSY, LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING,
-                    MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS, VIEW_CLOSE_TIMEOUT,
-                    TestbenchError)
-from test_binning import binned_view_cycles
+from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, LOAD_BUSY, LOAD_PENDING,
+                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS,
+                    VIEW_CLOSE_TIMEOUT, TestbenchError)
+from test_binning import binned_view_cycles, shifted
 from test_neighbour import record_predictions, wait_until
 from test_pileup import throughput_degree
 from test_protocol import wait_list_read
-from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
-                         quiet_after_reset)
+from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset,
+                         reset_padding, reset_queues_full)
 from test_resets import report as report_resets
 from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cycles,
                              specified_view_cycles)
@@ -33,11 +32,7 @@ from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_c
 
 # BENCH
 @dataclasses.dataclass
-class Bench:
-    tb: object
-    physical: object  # the set by physical pixel
-    tables: object  # the set as loaded, by block when binning is on
-    pileup: list
+class Bench(FirstSet):
     scene: Scene
     sender: Sender
     reference: DriftReference
@@ -54,9 +49,7 @@ class Bench:
         tables = tables or self.tables
         params = drift_params(tables, modes, drift, **changes)
         await self.tb.load(list(descriptors), params, quiesce=quiesce)
-        active = await self.tb.read(ACTIVE_MODES)
-        if active != modes:
-            raise TestbenchError(f"ACTIVE_MODES reads 0x{active:x}, expected 0x{modes:x}")
+        await check_modes(self.tb, modes)
         loads_air = any(d.kind == cal.AIR for d in descriptors)
         self.reference.commit(epoch_of(tables, params, self.pileup, loads_air), behind=behind)
 
@@ -92,29 +85,24 @@ class Bench:
 
 async def drift_bench(dut, seed, ppv=256, row=32, modes=MODE_DRIFT, drift=(2, 2, 3), degree=1,
                       groups=2, bad=None, timeout=500, max_cycles=600_000, physical=None,
-                      testbench=DriftTestbench, **changes):
-    """Reset, then a first list of every table with the given modes and drift parameters. AIR
-    and MAP are laid out for blocks of rows of row pixels when binning is on."""
+                      **changes):
+    """The first set of first_set with the given modes and drift parameters, and the
+    reference that follows it."""
     config = build_config(dut)
-    tb = testbench(dut, seed=seed, config=config, max_cycles=max_cycles)
-    watch = DriftWatch(tb)
-    await tb.start()
-    await tb.check_registers([BUILD0, BUILD1, BUILD2, MODES, ACTIVE_MODES, DRIFT, LOADED])
-    await read_drift(tb)
-    if physical is None:
-        physical = cal.make(config, seed, degree=degree, groups=groups,
-                            bad=None if bad is None else set(bad))
-    tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
-    pileup = plausible_table(config, seed)
-    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
-    params = drift_params(tables, modes, drift, **changes)
-    await tb.load(full_list(tables, pileup, cal.groups_of(physical)), params)
-    await tb.check_registers([MODES, ACTIVE_MODES, DRIFT])
+
+    def make_params(tables, modes):
+        return drift_params(tables, modes, drift, **changes)
+
+    setup = await first_set(dut, seed, DriftTestbench, make_params, ppv, row, modes, degree=degree,
+                            groups=groups, bad=bad, timeout=timeout, max_cycles=max_cycles,
+                            physical=physical, registers=[DRIFT, *drift_registers(config.BINS)],
+                            after=[DRIFT])
+    tb, physical, tables = setup.tb, setup.physical, setup.tables
     reference = DriftReference(config)
-    reference.commit(epoch_of(tables, params, pileup, loads_air=True))
-    return Bench(tb, physical, tables, pileup, Scene(tb, physical, seed),
-                 Sender(tb, physical.flux_ref), reference, record_predictions(tb), ppv, row,
-                 watch)
+    reference.commit(epoch_of(tables, make_params(tables, modes), setup.pileup, loads_air=True))
+    return Bench(**vars(setup), scene=Scene(tb, physical, seed),
+                 sender=Sender(tb, physical.flux_ref), reference=reference,
+                 predicted=record_predictions(tb), ppv=ppv, row=row, watch=tb.drift_watch)
 
 
 def differing(tb, first, second, count=None):
@@ -480,11 +468,6 @@ async def test_mode_toggle_backpressure(dut):
 
 
 # TWO COMMITS BETWEEN TWO HEADERS
-def shifted_air(tables, delta):
-    air = [[max(0, min(value + delta, 0xFFFF)) for value in entry] for entry in tables.air]
-    return dataclasses.replace(tables, air=air)
-
-
 # AIR shift of each of the two lists of a case, None for a parameter-only list
 TWO_COMMIT_CASES = (("AIR, then parameters", (120, None), True),
                     ("parameters, then AIR", (None, -90), True),
@@ -519,7 +502,7 @@ async def test_two_commits_between_headers(dut):
         for index, (delta, drift) in enumerate(zip(deltas, drifts)):
             descriptors = []
             if delta is not None:
-                tables = shifted_air(tables, delta)
+                tables = shifted(tables, delta)
                 descriptors = [air_descriptor(tables)]
             await bench.commit(MODE_DRIFT, drift, descriptors, tables, behind=index > 0)
             status = await tb.read(LOAD_STATUS)
@@ -570,7 +553,7 @@ async def test_clear_rules(dut):
     kept_offsets, kept_estimates = bench.snapshots[-1][1]
 
     # AIR with drift off
-    tables = shifted_air(bench.tables, 100)
+    tables = shifted(bench.tables, 100)
     await bench.commit(0, (2, 2, 2), [air_descriptor(tables)], tables)
     bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
     await bench.snapshot()
@@ -584,14 +567,14 @@ async def test_clear_rules(dut):
     await bench.snapshot()
 
     # quiesced list with AIR
-    tables = shifted_air(tables, -60)
+    tables = shifted(tables, -60)
     await bench.commit(MODE_DRIFT, (2, 2, 3), [air_descriptor(tables)], tables, quiesce=True)
     quiesced = bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
     bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
     await bench.snapshot()
 
     # DRIFT written after the first descriptor read
-    tables = shifted_air(tables, 40)
+    tables = shifted(tables, 40)
     descriptors = [air_descriptor(tables)]
     params = drift_params(tables, MODE_DRIFT, (3, 3, 1))
     base = tb.place_list(descriptors)
@@ -668,7 +651,7 @@ async def test_columns(dut):
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     await bench.snapshot()
     blocks = binned(bench.physical, 256, 16)
-    await bench.commit(MODE_DRIFT | MODE_BINNING, (2, 3, 3), layout_descriptors(blocks), blocks)
+    await bench.commit(MODE_DRIFT | MODE_BINNING, (2, 3, 3), layout_list(blocks), blocks)
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     await bench.snapshot()
@@ -922,22 +905,9 @@ async def test_reset_under_traffic(dut):
         raise TestbenchError("stimulus not in place: every estimate is 0")
     for _ in range(3):
         sender.view(scene.pixels(ppv, row, (2, 2), 1.06), ppv, row)
-    await wait_until(tb, lambda: tb.output_beats >= 64, "output traffic")
-    tb.set_backpressure(0)
-    tb.sink.pause = True
-    await tb.cycles(2000)
-    if not (tb.dut.s_axis_tvalid.value and not tb.dut.s_axis_tready.value):
-        raise TestbenchError("stimulus not in place: the input is not stalled")
-
-    def in_reset(records):
-        tb.sink.pause = False
-        tb.source.clear()
-
     name = "views in flight"
     read = Access(3 + 2, False, DRIFT_ESTIMATE, 0)
-    await pulse(tb, name, failures, low_edges=3, assert_phase=0.4, release_phase=0.6, access=read,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_queues_full(tb, name, failures, 64, read)
     await check_reset_values(tb, failures, name, drift_reset_values(config))
     await bring_up(600)
     sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
@@ -952,16 +922,10 @@ async def test_reset_under_traffic(dut):
     sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
     await wait_until(tb, lambda: tb.input_beats >= accepted + ppv // 2, "the truncated view's pixels")
     await tb.cycles(row * 2)
-    padding = bool(tb.dut.s_axis_tvalid.value) and bool(tb.dut.s_axis_tuser.value) \
-        and not bool(tb.dut.s_axis_tready.value)
-    if not padding or len(tb.header_cycles) != headers + 1:
-        raise TestbenchError("stimulus not in place: the next header is not held by the pads")
     name = "padding"
     word = drift_word(4, 5, 6)
     write = Access(1 + 2, True, DRIFT, word)
-    await pulse(tb, name, failures, low_edges=1, assert_phase=0.7, release_phase=0.2, access=write,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_padding(tb, name, failures, headers, write)
     await check_reset_values(tb, failures, name, drift_reset_values(config, word))
     await bring_up(600)
     tb.set_backpressure(0.2, burst=4)

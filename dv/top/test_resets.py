@@ -614,3 +614,41 @@ async def test_full_view(dut):
     await tb.finish()
     pixels = sum(1 for _, tlast in tb.output_log if not tlast)
     assert pixels == ppv, f"{pixels} pixel beats checked, expected {ppv}"
+
+
+# RESETS UNDER MODE TRAFFIC
+def drop_traffic(tb):
+    """A pulse hook that lets the output run again and drops the beats still to be sent."""
+    def hook(records):
+        tb.sink.pause = False
+        tb.source.clear()
+    return hook
+
+
+async def reset_queues_full(tb, name, failures, beats, access):
+    """Once beats output beats have left, the output stops until the input has been held for
+    2,000 cycles, and a reset of three low edges meets access. Returns the watcher of the ports
+    after the reset."""
+    dut = tb.dut
+    await wait_for(tb, lambda: tb.output_beats >= beats, "output traffic", limit=100_000)
+    tb.set_backpressure(0)
+    tb.sink.pause = True
+    await tb.cycles(2000)
+    if not (dut.s_axis_tvalid.value and not dut.s_axis_tready.value):
+        raise TestbenchError("stimulus not in place: the input is not stalled")
+    await pulse(tb, name, failures, low_edges=3, assert_phase=0.4, release_phase=0.6,
+                access=access, hooks={(0, "fall"): drop_traffic(tb)})
+    return cocotb.start_soon(quiet_after_reset(tb, name, failures))
+
+
+async def reset_padding(tb, name, failures, headers, access):
+    """With the header after a truncated view held by its pads, and headers accepted before
+    the truncated one, a reset of one low edge meets access. Returns the watcher."""
+    dut = tb.dut
+    padding = bool(dut.s_axis_tvalid.value) and bool(dut.s_axis_tuser.value) \
+        and not bool(dut.s_axis_tready.value)
+    if not padding or len(tb.header_cycles) != headers + 1:
+        raise TestbenchError("stimulus not in place: the next header is not held by the pads")
+    await pulse(tb, name, failures, low_edges=1, assert_phase=0.7, release_phase=0.2,
+                access=access, hooks={(0, "fall"): drop_traffic(tb)})
+    return cocotb.start_soon(quiet_after_reset(tb, name, failures))
