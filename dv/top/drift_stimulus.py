@@ -153,6 +153,14 @@ class Sender:
         self.sent.append(SentView(number, [list(c) for c in pixels], ppv, row, flux))
         return number
 
+    def ended_header(self, ppv, row):
+        """A header beat with no flux beat, below BINS 4, so that its view is padded in full."""
+        number = self.next_view
+        self.next_view += 1
+        self.tb.send_beat(number & WORD, 1)
+        self.sent.append(SentView(number, [], ppv, row, 1))
+        return number
+
 
 # SPECIFICATION
 # Air-drift tracking as the specification's Air-drift tracking section states it, written apart

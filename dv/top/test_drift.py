@@ -6,19 +6,20 @@ import cocotb
 import numpy as np
 
 import calibration as cal
-from binning_stimulus import (MODE_BINNING, SUMMARY_NEW_CALIBRATION, SUMMARY_ROW_WIDE, FirstSet,
-                              binned, check_modes, first_set, frame, layout_list)
-from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, DriftMixin,
-                            DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene, Sender,
-                            air_descriptor, check_reads, check_snapshots, compare_with_model,
-                            drift_params, drift_registers, drift_word, epoch_of, read_drift,
-                            reference_histories, report, signed_word)
+from binning_stimulus import (MODE_BINNING, SUMMARY_FLUX_FAULT, SUMMARY_NEW_CALIBRATION,
+                              SUMMARY_ROW_WIDE, SUMMARY_TRUNCATED, FirstSet, binned, check_modes,
+                              first_set, frame, layout_list)
+from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, WORD,
+                            DriftMixin, DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene,
+                            Sender, air_descriptor, check_reads, check_snapshots,
+                            compare_with_model, drift_params, drift_registers, drift_word,
+                            epoch_of, read_drift, reference_histories, report, signed_word)
 from neighbour_stimulus import MODES, build_config, view_by_number, views_out
 from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, LOAD_BUSY, LOAD_PENDING,
-                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS,
-                    VIEW_CLOSE_TIMEOUT, TestbenchError)
+                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_PILEUP, ORPHAN_COUNT, PIXELS_PER_VIEW,
+                    ROW_PIXELS, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_binning import binned_view_cycles, shifted
 from test_neighbour import record_predictions, wait_until
 from test_pileup import throughput_degree
@@ -609,6 +610,91 @@ async def test_clear_rules(dut):
         assert result.clears == clears and not any(result.offsets) and result.updates > 0, \
             f"stimulus: {what} clears {result.clears}, copies {result.offsets}, " \
             f"{result.updates} updates"
+
+
+# WRITES AND BEATS THAT LEAVE THE ESTIMATES
+@cocotb.test()
+async def test_refused_writes_and_orphans(dut):
+    """With the estimates and offsets away from 0 and nothing in flight: writes to DRIFT_OFFSET
+    and DRIFT_ESTIMATE of every bin and past the last bin end with PSLVERR, DRIFT and MODES
+    written with every bit set read back only their fields, and orphan beats of air counts far
+    above the AIR table arrive between views. None of them may move a drift register."""
+    seed = 1018
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 1), timeout=300)
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    for level in (1.06, 1.05):
+        bench.view(scene.pixels(ppv, row, (2, 2), level))
+    await bench.snapshot()
+    kept = bench.snapshots[-1][1]
+    assert all(kept[0]) and all(kept[1]), f"stimulus: a drift register reads 0 in {kept}"
+
+    # refused and staging writes
+    for b in range(8):
+        for base in (DRIFT_OFFSET, DRIFT_ESTIMATE):
+            await tb.write(base + 4 * b, 0x5A5A5A5A, error=True)
+    await tb.write(DRIFT, WORD)
+    drift = await tb.read(DRIFT)
+    await tb.write(MODES, WORD)
+    modes = await tb.read(MODES)
+    assert (drift, modes) == (drift_word(15, 15, 15), ALL_MODES), \
+        f"DRIFT 0x{drift:08x} and MODES 0x{modes:08x} after writes of every bit"
+    await tb.write(DRIFT, drift_word(2, 2, 1))
+    await tb.write(MODES, MODE_DRIFT)
+    await bench.snapshot()
+    assert bench.snapshots[-1][1] == kept, "a write moved a drift register"
+
+    # orphans between views
+    air = scene.pixels(3 * row, row, (row, 0), 1.5, exact_air=True)
+    for counts in air:
+        tb.send_beat(tb.pixel_word(counts), 0)
+    await bench.snapshot()
+    orphans = await tb.read(ORPHAN_COUNT)
+    assert orphans == len(air), f"ORPHAN_COUNT {orphans} after {len(air)} orphan beats"
+    assert bench.snapshots[-1][1] == kept, "an orphan beat moved a drift register"
+    bench.view(scene.pixels(ppv, row, (2, 2), 1.06))
+    await bench.snapshot()
+    await tb.finish()
+    bench.check()
+
+
+# ENDED TWO-BEAT HEADERS
+@cocotb.test()
+async def test_ended_headers(dut):
+    """Below BINS 4, a header ended by the next TUSER beat and one ended by the idle timeout,
+    with drift on. Their views are padded in full with FLUX_FAULT, copy the estimates and update
+    none of them."""
+    seed = 1019
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2), timeout=300)
+    tb, scene = bench.tb, bench.scene
+    if not tb.two_beat_header:
+        raise TestbenchError("this test needs a build below BINS 4")
+    tb.set_backpressure(0.2, burst=4)
+    bench.view(scene.pixels(ppv, row, (2, 2), 1.06))
+    await bench.snapshot()
+    before = bench.snapshots[-1][1][1]
+    ended = [bench.sender.ended_header(ppv, row)]
+    bench.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    await bench.snapshot()
+    ended.append(bench.sender.ended_header(ppv, row))
+    await bench.snapshot()
+    after = bench.snapshots[-2][1][1]
+    assert bench.snapshots[-1][1][1] == after, "a view padded in full moved an estimate"
+    bench.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    await bench.snapshot()
+    await tb.finish()
+    results = bench.check()
+
+    views = views_out(tb)
+    by_number = {result.number: result for result in results}
+    fault = SUMMARY_TRUNCATED | SUMMARY_FLUX_FAULT
+    for number in ended:
+        summary = view_by_number(views, number).summary
+        assert summary & fault == fault, f"view {number}: summary 0x{summary:02x}"
+        assert by_number[number].updates == 0
+    assert before != after, "stimulus: the view between the ended headers moved no estimate"
 
 
 # REFERENCE COLUMNS
