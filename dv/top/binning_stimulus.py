@@ -4,7 +4,8 @@ import numpy as np
 
 import calibration as cal
 from calibration import AIR, MAP, Descriptor
-from neighbour_stimulus import BUILD2, MODES, ModesMixin, build_config, q15, view_by_number, views_out
+from neighbour_stimulus import (BUILD2, MODES, ModesMixin, build_config, q15, view_by_number,
+                                views_out)
 from pileup_stimulus import CORNER, EDGE, full_list, plausible_table
 from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP, Stream,
                     Testbench, TestbenchError)

@@ -482,7 +482,7 @@ async def test_two_commits_between_headers(dut):
     parameters and then AIR, and parameters twice. B clears the estimates in the first two cases
     and copies those that A left in the third, and it runs with the second list's DRIFT, whose
     first list had no reference column. Both commits must show at irq_o and in LOAD_STATUS
-    before B is sent, and only B carries NEW_CALIBRATION."""
+    before B is sent, A must still be open then, and only B carries NEW_CALIBRATION."""
     seed = 1016
     ppv, row = 128, 16
     bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2))
@@ -500,6 +500,7 @@ async def test_two_commits_between_headers(dut):
         headers = len(tb.header_cycles)
         header_a = tb.header_cycles[-1]
         commits = len(tb.commit_cycles)
+        trailers = len(tb.trailer_cycles)
         for index, (delta, drift) in enumerate(zip(deltas, drifts)):
             descriptors = []
             if delta is not None:
@@ -514,6 +515,7 @@ async def test_two_commits_between_headers(dut):
         assert len(tb.header_cycles) == headers, f"{name}: a header was accepted between the lists"
         assert len(seen) == 2 and min(seen) > header_a, \
             f"{name}: commits at {seen} against header A at {header_a}"
+        assert len(tb.trailer_cycles) == trailers, f"{name}: the idle timeout closed view A"
 
         number_b = bench.view(scene.pixels(ppv, row, (3, 2), 0.96))
         await wait_until(tb, lambda: len(tb.header_cycles) > headers, "header of view B")
@@ -528,7 +530,8 @@ async def test_two_commits_between_headers(dut):
     by_number = {result.number: result for result in results}
     for name, clears, numbers in triples:
         marks = new_calibration_marks(tb, numbers)
-        assert marks == [False, True, False], f"{name}: NEW_CALIBRATION of views A, B and C: {marks}"
+        assert marks == [False, True, False], \
+            f"{name}: NEW_CALIBRATION of views A, B and C: {marks}"
         view_b = by_number[numbers[1]]
         assert view_b.clears == clears, f"{name}: the reference clears {view_b.clears} at view B"
         assert any(view_b.offsets) != clears, f"stimulus, {name}: view B copies {view_b.offsets}"
@@ -603,7 +606,7 @@ async def test_clear_rules(dut):
 
     by_number = {result.number: result for result in results}
     assert bench.snapshots[-1][1][1] == moved, "an estimate moved with no reference column"
-    for number, clears, what in ((copied_zero, False, "the first view with drift on after the clear"),
+    for number, clears, what in ((copied_zero, False, "the first view with drift on again"),
                                  (quiesced, True, "the first view after the quiesced list"),
                                  (late, True, "the first view after the late DRIFT write")):
         result = by_number[number]
