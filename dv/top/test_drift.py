@@ -6,24 +6,26 @@ import cocotb
 import numpy as np
 
 import calibration as cal
-from binning_stimulus import binned, frame
-from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_BINNING,
-                            MODE_DRIFT, SUMMARY_NEW_CALIBRATION, SUMMARY_ROW_WIDE, DriftMixin,
-                            DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene, Sender, air_descriptor,
-                            check_reads, check_snapshots, compare_with_model, drift_params,
-                            drift_word, epoch_of, full_list, layout_descriptors, read_drift,
-                            reference_histories, report, signed_word)
-from neighbour_stimulus import BUILD2, MODES, build_config, view_by_number, views_out
-from pileup_stimulus import plausible_table, spread_counts, start_pending_list
+from binning_stimulus import (MODE_BINNING, SUMMARY_FLUX_FAULT, SUMMARY_NEW_CALIBRATION,
+                              SUMMARY_ROW_WIDE, SUMMARY_TRUNCATED, FirstSet, binned, check_modes,
+                              first_set, frame, layout_list)
+from drift_stimulus import (ALL_MODES, DRIFT, DRIFT_ESTIMATE, DRIFT_OFFSET, MODE_DRIFT, WORD,
+                            DriftMixin, DriftReference, DriftTestbench, DriftWatch, ReadLog, Scene,
+                            Sender, air_descriptor, check_reads, check_snapshots,
+                            compare_with_model, drift_params, drift_registers, drift_word,
+                            epoch_of, read_drift, reference_histories, report, signed_word)
+from neighbour_stimulus import MODES, build_config, view_by_number, views_out
+from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, BUILD0, BUILD1, IRQ_COMMIT_DONE, IRQ_ENABLE, LOADED,
-                    MODE_CHARGE_SHARING, MODE_PILEUP, PIXELS_PER_VIEW, ROW_PIXELS,
-                    VIEW_CLOSE_TIMEOUT, TestbenchError)
-from test_binning import binned_view_cycles
+from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, LOAD_BUSY, LOAD_PENDING,
+                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_PILEUP, ORPHAN_COUNT, PIXELS_PER_VIEW,
+                    ROW_PIXELS, VIEW_CLOSE_TIMEOUT, TestbenchError)
+from test_binning import binned_view_cycles, shifted
 from test_neighbour import record_predictions, wait_until
 from test_pileup import throughput_degree
-from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset, pulse,
-                         quiet_after_reset)
+from test_protocol import wait_list_read
+from test_resets import (Access, ResetTestbench, check_reset_values, hold_arready_in_reset,
+                         reset_padding, reset_queues_full)
 from test_resets import report as report_resets
 from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_cycles,
                              specified_view_cycles)
@@ -31,11 +33,7 @@ from test_throughput import (TARGET_CYCLES_PER_PIXEL, TARGET_DEGREE, front_end_c
 
 # BENCH
 @dataclasses.dataclass
-class Bench:
-    tb: object
-    physical: object  # the set by physical pixel
-    tables: object  # the set as loaded, by block when binning is on
-    pileup: list
+class Bench(FirstSet):
     scene: Scene
     sender: Sender
     reference: DriftReference
@@ -45,16 +43,16 @@ class Bench:
     watch: DriftWatch
     snapshots: list = dataclasses.field(default_factory=list)
 
-    async def commit(self, modes, drift, descriptors=(), tables=None, **changes):
-        """A list with the given descriptors that sets MODES and DRIFT, and its epoch."""
+    async def commit(self, modes, drift, descriptors=(), tables=None, behind=False, quiesce=False,
+                     **changes):
+        """A list with the given descriptors that sets MODES and DRIFT, and its epoch. behind
+        tells the reference that no header came since the last commit."""
         tables = tables or self.tables
         params = drift_params(tables, modes, drift, **changes)
-        await self.tb.load(list(descriptors), params)
-        active = await self.tb.read(ACTIVE_MODES)
-        if active != modes:
-            raise TestbenchError(f"ACTIVE_MODES reads 0x{active:x}, expected 0x{modes:x}")
+        await self.tb.load(list(descriptors), params, quiesce=quiesce)
+        await check_modes(self.tb, modes)
         loads_air = any(d.kind == cal.AIR for d in descriptors)
-        self.reference.commit(epoch_of(tables, params, self.pileup, loads_air))
+        self.reference.commit(epoch_of(tables, params, self.pileup, loads_air), behind=behind)
 
     def view(self, pixels, ppv=None, row=None, **options):
         return self.sender.view(pixels, ppv or self.ppv, row or self.row, **options)
@@ -88,29 +86,24 @@ class Bench:
 
 async def drift_bench(dut, seed, ppv=256, row=32, modes=MODE_DRIFT, drift=(2, 2, 3), degree=1,
                       groups=2, bad=None, timeout=500, max_cycles=600_000, physical=None,
-                      testbench=DriftTestbench, **changes):
-    """Reset, then a first list of every table with the given modes and drift parameters. AIR
-    and MAP are laid out for blocks of rows of row pixels when binning is on."""
+                      **changes):
+    """The first set of first_set with the given modes and drift parameters, and the
+    reference that follows it."""
     config = build_config(dut)
-    tb = testbench(dut, seed=seed, config=config, max_cycles=max_cycles)
-    watch = DriftWatch(tb)
-    await tb.start()
-    await tb.check_registers([BUILD0, BUILD1, BUILD2, MODES, ACTIVE_MODES, DRIFT, LOADED])
-    await read_drift(tb)
-    if physical is None:
-        physical = cal.make(config, seed, degree=degree, groups=groups,
-                            bad=None if bad is None else set(bad))
-    tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
-    pileup = plausible_table(config, seed)
-    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
-    params = drift_params(tables, modes, drift, **changes)
-    await tb.load(full_list(tables, pileup, cal.groups_of(physical)), params)
-    await tb.check_registers([MODES, ACTIVE_MODES, DRIFT])
+
+    def make_params(tables, modes):
+        return drift_params(tables, modes, drift, **changes)
+
+    setup = await first_set(dut, seed, DriftTestbench, make_params, ppv, row, modes, degree=degree,
+                            groups=groups, bad=bad, timeout=timeout, max_cycles=max_cycles,
+                            physical=physical, registers=[DRIFT, *drift_registers(config.BINS)],
+                            after=[DRIFT])
+    tb, physical, tables = setup.tb, setup.physical, setup.tables
     reference = DriftReference(config)
-    reference.commit(epoch_of(tables, params, pileup, loads_air=True))
-    return Bench(tb, physical, tables, pileup, Scene(tb, physical, seed),
-                 Sender(tb, physical.flux_ref), reference, record_predictions(tb), ppv, row,
-                 watch)
+    reference.commit(epoch_of(tables, make_params(tables, modes), setup.pileup, loads_air=True))
+    return Bench(**vars(setup), scene=Scene(tb, physical, seed),
+                 sender=Sender(tb, physical.flux_ref), reference=reference,
+                 predicted=record_predictions(tb), ppv=ppv, row=row, watch=tb.drift_watch)
 
 
 def differing(tb, first, second, count=None):
@@ -475,6 +468,238 @@ async def test_mode_toggle_backpressure(dut):
     assert_twins(tb, zip((number_a, number_c), twins), ppv // 2, "drift off and on")
 
 
+# TWO COMMITS BETWEEN TWO HEADERS
+# AIR shift of each of the two lists of a case, None for a parameter-only list
+TWO_COMMIT_CASES = (("AIR, then parameters", (120, None), True),
+                    ("parameters, then AIR", (None, -90), True),
+                    ("parameters twice", (None, None), False))
+
+
+@cocotb.test()
+async def test_two_commits_between_headers(dut):
+    """Two lists commit between the headers of views A and B with drift on, one after the other
+    with the input idle, while a long idle timeout keeps A open: AIR and then parameters alone,
+    parameters and then AIR, and parameters twice. B clears the estimates in the first two cases
+    and copies those that A left in the third, and it runs with the second list's DRIFT, whose
+    first list had no reference column. Both commits must show at irq_o and in LOAD_STATUS
+    before B is sent, A must still be open then, and only B carries NEW_CALIBRATION."""
+    seed = 1016
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2))
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    bench.view(scene.pixels(ppv, row, (3, 2), 1.06))
+    await bench.snapshot()
+    tables = bench.tables
+    drifts = ((0, 0, 0), (3, 2, 2))
+    triples = []
+    for name, deltas, clears in TWO_COMMIT_CASES:
+        await set_timeout(tb, 40_000)
+        number_a = bench.view(scene.pixels(ppv, row, (3, 2), 0.96))
+        await tb.wait_input_sent()
+        headers = len(tb.header_cycles)
+        header_a = tb.header_cycles[-1]
+        commits = len(tb.commit_cycles)
+        trailers = len(tb.trailer_cycles)
+        for index, (delta, drift) in enumerate(zip(deltas, drifts)):
+            descriptors = []
+            if delta is not None:
+                tables = shifted(tables, delta)
+                descriptors = [air_descriptor(tables)]
+            await bench.commit(MODE_DRIFT, drift, descriptors, tables, behind=index > 0)
+            status = await tb.read(LOAD_STATUS)
+            assert not status & (LOAD_BUSY | LOAD_PENDING), \
+                f"{name}: LOAD_STATUS 0x{status:08x} after list {index + 1}"
+        seen = tb.commit_cycles[commits:]
+        tb.log.info("%s: header A at cycle %d, commits seen at %s", name, header_a, seen)
+        assert len(tb.header_cycles) == headers, f"{name}: a header was accepted between the lists"
+        assert len(seen) == 2 and min(seen) > header_a, \
+            f"{name}: commits at {seen} against header A at {header_a}"
+        assert len(tb.trailer_cycles) == trailers, f"{name}: the idle timeout closed view A"
+
+        number_b = bench.view(scene.pixels(ppv, row, (3, 2), 0.96))
+        await wait_until(tb, lambda: len(tb.header_cycles) > headers, "header of view B")
+        await set_timeout(tb, 500)
+        await bench.snapshot()
+        number_c = bench.view(scene.pixels(ppv, row, (3, 2), 1.03))
+        await bench.snapshot()
+        triples.append((name, clears, (number_a, number_b, number_c)))
+    await tb.finish()
+    results = bench.check()
+
+    by_number = {result.number: result for result in results}
+    for name, clears, numbers in triples:
+        marks = new_calibration_marks(tb, numbers)
+        assert marks == [False, True, False], \
+            f"{name}: NEW_CALIBRATION of views A, B and C: {marks}"
+        view_b = by_number[numbers[1]]
+        assert view_b.clears == clears, f"{name}: the reference clears {view_b.clears} at view B"
+        assert any(view_b.offsets) != clears, f"stimulus, {name}: view B copies {view_b.offsets}"
+        assert view_b.updates > 0, f"stimulus, {name}: no reference pixel of view B updated"
+
+
+# CLEARS OF OTHER LISTS
+@cocotb.test()
+async def test_clear_rules(dut):
+    """A list that loads AIR with drift off, whose first view clears the estimates and keeps the
+    offsets, so that the next view with drift on copies 0; a quiesced list that loads AIR; and a
+    list that loads AIR whose DRIFT register is rewritten after its first descriptor read. That
+    list must run with the value written before START, and the next list, which writes no
+    parameter, with the later one, which has no reference column."""
+    seed = 1017
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2))
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    for level in (1.06, 1.05):
+        bench.view(scene.pixels(ppv, row, (3, 3), level))
+    await bench.snapshot()
+    kept_offsets, kept_estimates = bench.snapshots[-1][1]
+
+    # AIR with drift off
+    tables = shifted(bench.tables, 100)
+    await bench.commit(0, (2, 2, 2), [air_descriptor(tables)], tables)
+    bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    await bench.snapshot()
+    offsets, estimates = bench.snapshots[-1][1]
+    assert any(kept_estimates) and any(kept_offsets), "stimulus: no estimate or offset moved"
+    assert offsets == kept_offsets, f"DRIFT_OFFSET {offsets} after a view with drift off"
+    assert not any(estimates), f"DRIFT_ESTIMATE {estimates} after a view that cleared"
+    await bench.commit(MODE_DRIFT, (2, 2, 2), tables=tables)
+    copied_zero = bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    bench.view(scene.pixels(ppv, row, (3, 3), 0.96))
+    await bench.snapshot()
+
+    # quiesced list with AIR
+    tables = shifted(tables, -60)
+    await bench.commit(MODE_DRIFT, (2, 2, 3), [air_descriptor(tables)], tables, quiesce=True)
+    quiesced = bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
+    bench.view(scene.pixels(ppv, row, (3, 3), 1.04))
+    await bench.snapshot()
+
+    # DRIFT written after the first descriptor read
+    tables = shifted(tables, 40)
+    descriptors = [air_descriptor(tables)]
+    params = drift_params(tables, MODE_DRIFT, (3, 3, 1))
+    base = tb.place_list(descriptors)
+    start = tb.cycle
+    commits = await tb.start_list(descriptors, params, base=base)
+    await wait_list_read(tb, base, start)
+    await tb.write(DRIFT, drift_word(0, 0, 1))
+    await tb.wait_list_end()
+    await tb.wait_commit(commits)
+    await tb.cycles(EVENT_LAG + 2)
+    bench.reference.commit(epoch_of(tables, params, bench.pileup, loads_air=True))
+    late = bench.view(scene.pixels(ppv, row, (3, 3), 0.97))
+    await bench.snapshot()
+    moved = bench.snapshots[-1][1][1]
+    commits = await tb.start_list([])
+    await tb.wait_list_end()
+    await tb.wait_commit(commits)
+    await tb.cycles(EVENT_LAG + 2)
+    bench.reference.commit(epoch_of(tables, drift_params(tables, MODE_DRIFT, (0, 0, 1)),
+                                    bench.pileup))
+    bench.view(scene.pixels(ppv, row, (3, 3), 1.05))
+    await bench.snapshot()
+    await tb.finish()
+    results = bench.check()
+
+    by_number = {result.number: result for result in results}
+    assert bench.snapshots[-1][1][1] == moved, "an estimate moved with no reference column"
+    for number, clears, what in ((copied_zero, False, "the first view with drift on again"),
+                                 (quiesced, True, "the first view after the quiesced list"),
+                                 (late, True, "the first view after the late DRIFT write")):
+        result = by_number[number]
+        assert result.clears == clears and not any(result.offsets) and result.updates > 0, \
+            f"stimulus: {what} clears {result.clears}, copies {result.offsets}, " \
+            f"{result.updates} updates"
+
+
+# WRITES AND BEATS THAT LEAVE THE ESTIMATES
+@cocotb.test()
+async def test_refused_writes_and_orphans(dut):
+    """With the estimates and offsets away from 0 and nothing in flight: writes to DRIFT_OFFSET
+    and DRIFT_ESTIMATE of every bin and past the last bin end with PSLVERR, DRIFT and MODES
+    written with every bit set read back only their fields, and orphan beats of air counts far
+    above the AIR table arrive between views. None of them may move a drift register."""
+    seed = 1018
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 1), timeout=300)
+    tb, scene = bench.tb, bench.scene
+    tb.set_backpressure(0.2, burst=4)
+    for level in (1.06, 1.05):
+        bench.view(scene.pixels(ppv, row, (2, 2), level))
+    await bench.snapshot()
+    kept = bench.snapshots[-1][1]
+    assert all(kept[0]) and all(kept[1]), f"stimulus: a drift register reads 0 in {kept}"
+
+    # refused and staging writes
+    for b in range(8):
+        for base in (DRIFT_OFFSET, DRIFT_ESTIMATE):
+            await tb.write(base + 4 * b, 0x5A5A5A5A, error=True)
+    await tb.write(DRIFT, WORD)
+    drift = await tb.read(DRIFT)
+    await tb.write(MODES, WORD)
+    modes = await tb.read(MODES)
+    assert (drift, modes) == (drift_word(15, 15, 15), ALL_MODES), \
+        f"DRIFT 0x{drift:08x} and MODES 0x{modes:08x} after writes of every bit"
+    await tb.write(DRIFT, drift_word(2, 2, 1))
+    await tb.write(MODES, MODE_DRIFT)
+    await bench.snapshot()
+    assert bench.snapshots[-1][1] == kept, "a write moved a drift register"
+
+    # orphans between views
+    air = scene.pixels(3 * row, row, (row, 0), 1.5, exact_air=True)
+    for counts in air:
+        tb.send_beat(tb.pixel_word(counts), 0)
+    await bench.snapshot()
+    orphans = await tb.read(ORPHAN_COUNT)
+    assert orphans == len(air), f"ORPHAN_COUNT {orphans} after {len(air)} orphan beats"
+    assert bench.snapshots[-1][1] == kept, "an orphan beat moved a drift register"
+    bench.view(scene.pixels(ppv, row, (2, 2), 1.06))
+    await bench.snapshot()
+    await tb.finish()
+    bench.check()
+
+
+# ENDED TWO-BEAT HEADERS
+@cocotb.test()
+async def test_ended_headers(dut):
+    """Below BINS 4, a header ended by the next TUSER beat and one ended by the idle timeout,
+    with drift on. Their views are padded in full with FLUX_FAULT, copy the estimates and update
+    none of them."""
+    seed = 1019
+    ppv, row = 128, 16
+    bench = await drift_bench(dut, seed, ppv=ppv, row=row, drift=(2, 2, 2), timeout=300)
+    tb, scene = bench.tb, bench.scene
+    if not tb.two_beat_header:
+        raise TestbenchError("this test needs a build below BINS 4")
+    tb.set_backpressure(0.2, burst=4)
+    bench.view(scene.pixels(ppv, row, (2, 2), 1.06))
+    await bench.snapshot()
+    before = bench.snapshots[-1][1][1]
+    ended = [bench.sender.ended_header(ppv, row)]
+    bench.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    await bench.snapshot()
+    ended.append(bench.sender.ended_header(ppv, row))
+    await bench.snapshot()
+    after = bench.snapshots[-2][1][1]
+    assert bench.snapshots[-1][1][1] == after, "a view padded in full moved an estimate"
+    bench.view(scene.pixels(ppv, row, (2, 2), 0.95))
+    await bench.snapshot()
+    await tb.finish()
+    results = bench.check()
+
+    views = views_out(tb)
+    by_number = {result.number: result for result in results}
+    fault = SUMMARY_TRUNCATED | SUMMARY_FLUX_FAULT
+    for number in ended:
+        summary = view_by_number(views, number).summary
+        assert summary & fault == fault, f"view {number}: summary 0x{summary:02x}"
+        assert by_number[number].updates == 0
+    assert before != after, "stimulus: the view between the ended headers moved no estimate"
+
+
 # REFERENCE COLUMNS
 @cocotb.test()
 async def test_columns(dut):
@@ -515,7 +740,7 @@ async def test_columns(dut):
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     await bench.snapshot()
     blocks = binned(bench.physical, 256, 16)
-    await bench.commit(MODE_DRIFT | MODE_BINNING, (2, 3, 3), layout_descriptors(blocks), blocks)
+    await bench.commit(MODE_DRIFT | MODE_BINNING, (2, 3, 3), layout_list(blocks), blocks)
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     bench.view(scene.pixels(256, wide, (2, 3), 1.04))
     await bench.snapshot()
@@ -769,22 +994,9 @@ async def test_reset_under_traffic(dut):
         raise TestbenchError("stimulus not in place: every estimate is 0")
     for _ in range(3):
         sender.view(scene.pixels(ppv, row, (2, 2), 1.06), ppv, row)
-    await wait_until(tb, lambda: tb.output_beats >= 64, "output traffic")
-    tb.set_backpressure(0)
-    tb.sink.pause = True
-    await tb.cycles(2000)
-    if not (tb.dut.s_axis_tvalid.value and not tb.dut.s_axis_tready.value):
-        raise TestbenchError("stimulus not in place: the input is not stalled")
-
-    def in_reset(records):
-        tb.sink.pause = False
-        tb.source.clear()
-
     name = "views in flight"
     read = Access(3 + 2, False, DRIFT_ESTIMATE, 0)
-    await pulse(tb, name, failures, low_edges=3, assert_phase=0.4, release_phase=0.6, access=read,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_queues_full(tb, name, failures, 64, read)
     await check_reset_values(tb, failures, name, drift_reset_values(config))
     await bring_up(600)
     sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
@@ -799,16 +1011,10 @@ async def test_reset_under_traffic(dut):
     sender.view(scene.pixels(ppv, row, (2, 2), 0.95), ppv, row)
     await wait_until(tb, lambda: tb.input_beats >= accepted + ppv // 2, "the truncated view's pixels")
     await tb.cycles(row * 2)
-    padding = bool(tb.dut.s_axis_tvalid.value) and bool(tb.dut.s_axis_tuser.value) \
-        and not bool(tb.dut.s_axis_tready.value)
-    if not padding or len(tb.header_cycles) != headers + 1:
-        raise TestbenchError("stimulus not in place: the next header is not held by the pads")
     name = "padding"
     word = drift_word(4, 5, 6)
     write = Access(1 + 2, True, DRIFT, word)
-    await pulse(tb, name, failures, low_edges=1, assert_phase=0.7, release_phase=0.2, access=write,
-                hooks={(0, "fall"): in_reset})
-    watcher = cocotb.start_soon(quiet_after_reset(tb, name, failures))
+    watcher = await reset_padding(tb, name, failures, headers, write)
     await check_reset_values(tb, failures, name, drift_reset_values(config, word))
     await bring_up(600)
     tb.set_backpressure(0.2, burst=4)
