@@ -140,7 +140,40 @@ module pmd_cover
     input logic header_binning_i,
     input logic binning_fault_i,
     input logic load_air_i,  // tables of the list that ended
-    input logic load_map_i
+    input logic load_map_i,
+
+    // log unit input, for air drift
+    input logic                           log_valid_i,
+    input logic                           log_take_i,
+    input logic                           log_first_i,
+    input logic                           log_last_i,
+    input logic                           log_row_end_i,
+    input logic                           log_wide_i,
+    input logic        [ROW_PIXELS_W-1:0] log_row_pixels_i,
+    input int unsigned                    log_block_width_i,  // BW of a binned view
+    input logic                           log_binned_i,
+    input logic        [    MEMBER_W-1:0] log_members_i,
+    input logic                           log_bad_i,
+    input logic                           log_padded_i,
+    input logic                           log_saturated_i,
+    input logic                           log_reference_i,
+    input logic                           log_updating_i,
+    input logic                           log_drift_i,  // drift tracking of the beat's epoch
+    input logic [DRIFT_COLUMNS_W-1:0]     log_drift_left_i,
+    input logic [DRIFT_COLUMNS_W-1:0]     log_drift_right_i,
+
+    // offset-subtract stage and the drift unit
+    input logic                     subtract_leave_i,
+    input logic                     subtract_last_i,
+    input logic                     subtract_updating_i,
+    input logic                     subtract_starved_i,
+    input logic                     subtract_drift_i,
+    input logic                     drift_update_i,
+    input logic [DRIFT_SHIFT_W-1:0] drift_shift_i,
+    input logic                     drift_hold_i,
+    input logic                     drift_start_i,
+    input logic                     drift_start_clear_i,
+    input logic                     drift_start_copy_i
 );
 
   localparam int unsigned LANES = CFG.LANES;
@@ -513,6 +546,207 @@ module pmd_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       clean_take_i && clean_binned_i && clean_bad_i && clean_unreplaceable_i);
 
+  // AIR DRIFT
+  // A beat is classified as it enters the log unit, in the output geometry, and judged when its
+  // last bin leaves the offset-subtract stage, where its bins update the estimates.
+  typedef struct packed {
+    logic left;         // named by DRIFT.LEFT alone
+    logic right;        // named by DRIFT.RIGHT alone
+    logic both;         // named by both rules
+    logic block;
+    logic bad;          // the one cause that keeps it from updating
+    logic padded;
+    logic saturated;
+    logic short_block;
+    logic bad_block;
+    logic updating;
+  } reference_t;
+
+  int unsigned log_column_q;
+  int unsigned log_column;
+  int unsigned log_width;
+  logic        named_left;
+  logic        named_right;
+  logic        members_full;
+  reference_t  reference;
+  reference_t  references_q[$];  // beats in the log unit, oldest first
+  reference_t  leaving;
+  logic        references_empty;
+  logic        bin_updated_q;  // an earlier bin of the pixel at the subtract stage updated
+  logic        bin_skipped_q;  // an earlier bin was left out as starved
+  logic        pixel_updated;
+  logic        pixel_skipped;
+  logic        pixel_done;
+
+  assign log_column = log_first_i ? 0 : log_column_q;
+  assign log_width = log_binned_i ? log_block_width_i : int'(log_row_pixels_i);
+  assign named_left = log_column < int'(log_drift_left_i);
+
+  // The row_pixels field does not hold a wide view's row, which is longer than both rules
+  // together, so a reference beat there that the left rule does not name is a right one.
+  assign named_right = log_wide_i ? log_reference_i && !named_left :
+      log_column + int'(log_drift_right_i) >= log_width;
+  assign members_full = !log_binned_i || log_members_i == MEMBER_W'(BLOCK_MEMBERS);
+
+  always_comb begin
+    reference = '0;
+    if (log_drift_i && log_reference_i) begin
+      reference.left        = named_left && !named_right;
+      reference.right       = named_right && !named_left;
+      reference.both        = named_left && named_right;
+      reference.block       = log_binned_i;
+      reference.bad         = log_bad_i && !log_padded_i && !log_saturated_i && !log_binned_i;
+      reference.padded      = log_padded_i && !log_bad_i && !log_saturated_i && !log_binned_i;
+      reference.saturated   = log_saturated_i && !log_bad_i && !log_padded_i && members_full;
+      reference.short_block = log_binned_i && log_members_i != '0 && !members_full &&
+          !log_bad_i && !log_padded_i && !log_saturated_i;
+      reference.bad_block   = log_binned_i && log_bad_i && !log_padded_i;
+      reference.updating    = log_updating_i;
+    end
+  end
+
+  assign references_empty = references_q.size() == 0;
+  assign leaving = references_empty ? '0 : references_q[0];
+  assign pixel_updated = bin_updated_q || drift_update_i;
+  assign pixel_skipped = bin_skipped_q ||
+      subtract_leave_i && subtract_updating_i && subtract_drift_i && subtract_starved_i;
+  assign pixel_done = subtract_leave_i && subtract_last_i && !references_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_column_q  <= 0;
+      bin_updated_q <= 1'b0;
+      bin_skipped_q <= 1'b0;
+      references_q.delete();
+    end else begin
+      if (subtract_leave_i) begin
+        bin_updated_q <= !subtract_last_i && pixel_updated;
+        bin_skipped_q <= !subtract_last_i && pixel_skipped;
+        if (pixel_done) begin
+          void'(references_q.pop_front());
+        end
+      end
+      if (log_take_i) begin
+        log_column_q <= log_row_end_i ? 0 : log_column + 1;
+        references_q.push_back(reference);
+      end
+    end
+  end
+
+  // The classification repeats the reference rule, so it is held to the flag that the beat
+  // carries, and every pixel leaving the stage must have been taken in.
+  reference_rule_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_take_i && log_drift_i && !log_wide_i |-> log_reference_i == (named_left || named_right))
+  else $error("cover: reference %0d at column %0d of %0d", log_reference_i, log_column, log_width);
+
+  reference_beat_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      subtract_leave_i && subtract_last_i |-> !references_empty)
+  else $error("cover: a pixel left the offset-subtract stage that the log unit never took");
+
+  // reference beats that update
+  reference_update_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.left && pixel_updated);
+
+  reference_update_right :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.right && pixel_updated);
+
+  reference_update_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.both && pixel_updated);
+
+  reference_update_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.block && pixel_updated);
+
+  // reference beats left out
+  reference_skip_bad :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.bad && !pixel_updated);
+
+  reference_skip_padded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.padded && !pixel_updated);
+
+  reference_skip_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.saturated && !pixel_updated);
+
+  reference_skip_short_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.short_block && !pixel_updated);
+
+  reference_skip_bad_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.bad_block && !pixel_updated);
+
+  reference_starved_bin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_done && leaving.updating && pixel_skipped && pixel_updated);
+
+  // updates at both ends of DRIFT.SHIFT
+  drift_shift_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drift_update_i && drift_shift_i == '0);
+
+  drift_shift_15 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drift_update_i && drift_shift_i == '1);
+
+  // start of a view
+  drift_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drift_start_i && drift_start_clear_i);
+
+  drift_clear_mode_off :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      drift_start_i && drift_start_clear_i && !drift_start_copy_i);
+
+  drift_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drift_start_i && drift_start_copy_i);
+
+  // The start goes in the cycle after the flux-reference slot unless an earlier bin delays it (a
+  // charge-sharing bin behind that slot, or the update of the bin ahead), and only then does the
+  // view's first bin reach the stage in time to be held.
+  drift_first_pixel_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drift_hold_i);
+
+  // drift enable between back-to-back views
+  logic drift_view_seen_q;
+  logic last_drift_q;  // drift tracking of the view before
+  logic first_offered_q;  // a view's first pixel waits at the log unit's input
+  logic first_arrives;
+
+  assign first_arrives = log_valid_i && log_first_i && !first_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drift_view_seen_q <= 1'b0;
+      last_drift_q      <= 1'b0;
+      first_offered_q   <= 1'b0;
+    end else begin
+      if (log_take_i && log_last_i) begin
+        drift_view_seen_q <= 1'b1;
+        last_drift_q      <= log_drift_i;
+      end
+      first_offered_q <= log_valid_i && log_first_i && !log_take_i;
+    end
+  end
+
+  // Index 1 is a view with drift on behind one with it off, index 0 the reverse. The log unit
+  // takes a pixel at its last step, by which time the pixel ahead has mostly left, so the view
+  // before is looked for when the first pixel arrives at the input.
+  for (genvar mode = 0; mode < 2; mode++) begin : g_drift_switch
+    view_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        first_arrives && drift_view_seen_q && log_drift_i == 1'(mode) && last_drift_q != 1'(mode));
+
+    view_switch_behind :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        first_arrives && drift_view_seen_q && log_drift_i == 1'(mode) &&
+        last_drift_q != 1'(mode) && !references_empty);
+  end
+
 endmodule
 
 bind pmd_top pmd_cover #(
@@ -623,5 +857,34 @@ bind pmd_top pmd_cover #(
     .header_binning_i            (params[header_epoch].modes[MODE_BINNING]),
     .binning_fault_i             (u_cal_loader.binning_fault),
     .load_air_i                  (load_tables.air),
-    .load_map_i                  (load_tables.map)
+    .load_map_i                  (load_tables.map),
+    .log_valid_i                 (block_valid),
+    .log_take_i                  (block_valid && block_ready),
+    .log_first_i                 (block_pixel.tag.view_first),
+    .log_last_i                  (block_pixel.tag.view_last),
+    .log_row_end_i               (block_pixel.tag.row_end),
+    .log_wide_i                  (block_pixel.tag.wide),
+    .log_row_pixels_i            (block_pixel.row_pixels),
+    .log_block_width_i           (u_binning.out_width),
+    .log_binned_i                (block_pixel.binned),
+    .log_members_i               (block_pixel.members),
+    .log_bad_i                   (block_pixel.tag.bad),
+    .log_padded_i                (block_pixel.tag.flags[FLAG_PADDED]),
+    .log_saturated_i             (block_pixel.tag.flags[FLAG_SATURATED]),
+    .log_reference_i             (block_pixel.air_reference),
+    .log_updating_i              (u_log_norm.updating),
+    .log_drift_i                 (params[block_pixel.tag.epoch].modes[MODE_DRIFT]),
+    .log_drift_left_i            (params[block_pixel.tag.epoch].drift_left),
+    .log_drift_right_i           (params[block_pixel.tag.epoch].drift_right),
+    .subtract_leave_i            (u_log_norm.advance && u_log_norm.subtract_valid_q),
+    .subtract_last_i             (u_log_norm.subtract_last),
+    .subtract_updating_i         (u_log_norm.subtract_updating_q),
+    .subtract_starved_i          (u_log_norm.subtract_starved_q),
+    .subtract_drift_i            (u_log_norm.drift),
+    .drift_update_i              (u_log_norm.update_valid),
+    .drift_shift_i               (u_log_norm.u_air_drift.update_shift_i),
+    .drift_hold_i                (u_log_norm.hold),
+    .drift_start_i               (u_log_norm.u_air_drift.start),
+    .drift_start_clear_i         (u_log_norm.u_air_drift.start_clear_i),
+    .drift_start_copy_i          (u_log_norm.u_air_drift.start_copy_i)
 );
