@@ -55,6 +55,14 @@ whole CI list named above gave 2,765 of 2,773 lines (99.7 %) and 1,282 of 1,289 
 (99.5 %) over ``rtl/``, and 232 of 232 lines and 109 of 109 branches of ``rtl/pmd_binning.sv``.
 The figure of the short list that CI measures is in the README.
 
+On the text with drift and its cover points (commit e27ee54), ``make -j3 coverage`` over the short
+list of 45 runs gave 3,047 of 3,055 lines (99.7 %) and 1,421 of 1,428 branches (99.5 %), with 45
+runs passed. Every line and branch of ``rtl/pmd_air_drift.sv`` (42 and 25) and of
+``rtl/pmd_binning.sv`` (359 and 181) was reached, and ``rtl/pmd_log_norm.sv`` had 177 of 178
+lines and 90 of 94 branches, missing only the charge-sharing clamp named under Missed lines. The
+missed lines were the same as on the text without the drift points. The run took 15.5 minutes
+with the five models built again, on 8 cores with a load average of about 15 at its end.
+
 Measured by ``make coverage`` over the 131 top-level test runs of the CI list, at the default build
 and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction, with the
 loader assertion of Differences from the simulator still in its old form. 17 runs stopped early
@@ -232,7 +240,8 @@ and phase of every build. In that run ``soak.binning`` stopped early on a bound 
 unit's own block-count check, which has been raised since (its ring now holds every view that
 the unit can hold), so that run was counted up to its stop. Only the 22 binning runs of
 ``dv/top/tests_binning.mk`` hit the 24 binning points, and every one of them is in the short
-list.
+list. On the text with drift (commit e27ee54), ``make coverage`` over the short list hit all 379,
+the 20 air-drift points included.
 
 .. list-table::
    :header-rows: 1
@@ -276,6 +285,14 @@ list.
        lists, ROW_WIDE with binning, and a bad block replaced and one left unreplaceable
      - 24
      - 24
+   * - air drift: a reference pixel that updates in a left, a right and a shared column, and a
+       reference block that updates, each cause that leaves a reference pixel out (bad, padded,
+       saturated, a block short of a member, a bad block, a starved bin beside bins that
+       update), updates at DRIFT.SHIFT 0 and 15, the clear with and without drift, the copy,
+       the first pixel's wait, and a drift switch each way with and without pixels of the view
+       before in the log unit
+     - 20
+     - 20
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
@@ -315,6 +332,37 @@ list is a MODE_TABLE error with the loader's binning fault set, split by the AIR
 that the list loaded. A bad block is a beat of a view with binning in effect that the block
 formation marked bad, as it leaves the replacer.
 
+The air-drift points watch the log unit. A beat is classified when the log unit takes it and
+judged when its last bin leaves the offset-subtract stage, where the updates are made, and a
+reference pixel counts as updating when at least one of its bins updates an estimate. Its column
+is counted in the output geometry from the row ends of the beats. The checker holds the rule it
+derives from that column to the beat's own reference flag, except in ROW_WIDE views, whose row
+length the beat does not carry. There a reference beat that DRIFT.LEFT does not name is taken as
+a right one, because such a row is longer than both rules together.
+
+Each cause that leaves a reference pixel out is counted only where it is the sole cause:
+
+* a bad pixel that is neither padded nor saturated, and a pad that is neither bad nor saturated,
+  each of a view without binning,
+* a saturated pixel, or a saturated block of four good members, that is neither bad nor padded,
+* a block of one to three good members that is neither bad, padded nor saturated.
+
+A bad block (no good member and not padded) is also short of members, so it is a point of its
+own. A starved bin is counted on a pixel that updated at least one other bin.
+
+A view's start goes in the cycle after its flux-reference slot unless an earlier bin delays it.
+Only a delayed start is still pending when the first bin reaches the offset-subtract stage, so
+every cycle of that hold counts as a wait. From reading the log unit, both delays need charge
+sharing in the pixel ahead: the start waits for a corner bin that re-enters behind the slot to
+leave the stage, or for the update of one that re-enters just ahead of it. The point is hit only
+by the binning soaks on their fixed seeds, and no drift test is aimed at it.
+
+A drift switch compares the DRIFT bit of the epoch of a view's first pixel, in the cycle it
+arrives at the log unit's input, with that of the view before. It counts as behind the view
+before when a pixel of that view has not yet left the offset-subtract stage. The log unit takes
+a pixel only at its last step, by which time the pixel ahead has mostly left, so the switch is
+looked for on arrival and not at the handshake.
+
 Switching binning on behind beats of the view before is rare. In
 ``binning.mode_toggle_backpressure`` the unit is empty when the binned view's first pixel arrives.
 We expect, from reading the test and without a trace, that the withheld tail of 16 unbinned pixels
@@ -342,7 +390,21 @@ binned view of odd height          ``binning.view_4000``, ``binning.view_ends`` 
                                    ``binning.view_shapes``
 member past the view               ``binning.view_shapes``, ``soak.binning`` and
                                    ``soak.binning.bins2``
+first pixel's drift wait           ``soak.binning``, ``soak.binning.bins2`` and
+                                   ``soak.binning.bins6``
+drift update at DRIFT.SHIFT 15     ``drift.columns`` and ``soak.binning.bins2``
+drift update at DRIFT.SHIFT 0      ``drift.columns``, ``soak.binning.bins2`` and
+                                   ``soak.binning.lanes16``
+update in a shared column          ``drift.columns``, ``soak.binning``, ``soak.binning.bins6`` and
+                                   ``soak.binning.lanes16``
+drift on behind the view before    ``drift.mode_toggle_backpressure``, ``soak.binning`` and
+                                   ``soak.binning.bins6``
+drift off behind the view before   ``drift.mode_toggle_backpressure``, ``soak.binning.bins2`` and
+                                   ``soak.binning.bins6``
+bad reference block left out       ``drift.all_modes`` and ``drift.with_binning``
 ================================== =============================================================
+
+The drift rows were read from the run folders of the short list on commit e27ee54.
 
 Exclusions
 ----------
@@ -355,8 +417,8 @@ Each exclusion is listed in ``dv/coverage_exclusions.txt`` with its reason. Ther
 * the default branch of the loader's list state machine, whose state register only takes the
   eleven named states.
 
-The 23 exclusions remove 231 instrumented lines. The report fails if an excluded line is ever
-reached.
+The 23 exclusions remove 268 instrumented lines on the text with drift. The report fails if an
+excluded line is ever reached.
 
 Missed lines
 ------------
