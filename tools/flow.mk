@@ -108,25 +108,40 @@ GATE_CELL_MODELS = $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v) \
 GATE_MACRO_MODELS = $(wildcard rtl/macros/*.sv)
 GATE_SOURCES = $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)
 GATE_OPTIONS = -nospecify
-GATE_TEST ?= first_load_back_to_back
 GATE_WALL_LIMIT ?= 5400
 
-# One top-level test on the netlist, judged as in make test. The netlist runs some 50 times slower
-# than the RTL, so its wall-clock limit is longer than that of the test runs.
+# One top-level test a run, named by its module in dv/top without test_ and its function without
+# test_. The second has every mode on, so that blocks and drift updates run at gate level.
+GATE_TESTS ?= top:first_load_back_to_back drift:all_modes
+
+# Each test runs in a simulation of its own and is judged as in make test. The netlist runs some
+# 50 times slower than the RTL, so its wall-clock limit is longer than that of the test runs.
+# $(1) module, $(2) function
+define gate_test
+GATE_RUNS += cocotb:gate.$(1).$(2):$(GATE_DIR)/$(1).$(2)
+GATE_TARGETS += gate-$(1).$(2)
+.PHONY: gate-$(1).$(2)
+gate-$(1).$(2): RUN_NAME := gate.$(1).$(2)
+gate-$(1).$(2): RUN_DIR := $(GATE_DIR)/$(1).$(2)
+gate-$(1).$(2): RUN_TOP := pmd_top
+gate-$(1).$(2): RUN_SOURCES = $$(GATE_SOURCES)
+gate-$(1).$(2): RUN_MODULE := test_$(1)
+gate-$(1).$(2): RUN_PYTHONPATH = $$(DV_PYTHONPATH)
+gate-$(1).$(2): RUN_FILTER := \.test_$(2)$$$$
+gate-$(1).$(2): RUN_SEED := 1
+gate-$(1).$(2): RUN_OPTIONS := $(GATE_OPTIONS)
+gate-$(1).$(2): SIM_WALL_LIMIT := $(GATE_WALL_LIMIT)
+gate-$(1).$(2): synth
+	$$(sim_cocotb_recipe)
+endef
+
+GATE_RUNS :=
+GATE_TARGETS :=
+$(foreach test,$(GATE_TESTS),$(eval $(call gate_test,$(firstword $(subst :, ,$(test))),$(lastword $(subst :, ,$(test))))))
+
 .PHONY: gatesim
-gatesim: RUN_NAME := gate.$(GATE_TEST)
-gatesim: RUN_DIR := $(GATE_DIR)/sim
-gatesim: RUN_TOP := pmd_top
-gatesim: RUN_SOURCES = $(GATE_SOURCES)
-gatesim: RUN_MODULE := test_top
-gatesim: RUN_PYTHONPATH = $(DV_PYTHONPATH)
-gatesim: RUN_FILTER := \.test_$(GATE_TEST)$$
-gatesim: RUN_SEED := 1
-gatesim: RUN_OPTIONS := $(GATE_OPTIONS)
-gatesim: SIM_WALL_LIMIT := $(GATE_WALL_LIMIT)
-gatesim: synth
-	$(sim_cocotb_recipe)
-	@$(PYTHON) dv/top/results.py cocotb:$(RUN_NAME):$(RUN_DIR)
+gatesim: $(GATE_TARGETS)
+	@$(PYTHON) dv/top/results.py --known dv/known_issues.txt --summary $(GATE_DIR)/summary.txt $(GATE_RUNS)
 
 # Reset from X: the testbench of dv/gate fails on any unknown control output after the reset.
 .PHONY: xreset
