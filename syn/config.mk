@@ -37,7 +37,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the target density is well above the platform's.
 export DIE_AREA = 0 0 193.86 320.76
 export CORE_AREA = 1.08 1.08 192.78 319.68
-export PLACE_DENSITY = 0.85
+export PLACE_DENSITY = 0.80
 
 # REPORTS
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_grt.tcl
