@@ -443,6 +443,32 @@ The macros are 108 ``fakeregfile_128x64``, seven ``fakeram_32x46``, six ``fakera
 constant (``u_binning.acc_q[222]`` among them) and removes them. ``make synth-units`` has not
 been run on this text, so the unit table below is that of release 1.0.
 
+With air-drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Air-drift tracking adds ``pmd_air_drift`` inside the log unit, with the estimates and offsets in
+flops, and no macro. Flat build of the RTL of commit 944e691, the text with drift:
+
+=================================== ==================== ========================
+Figure                              Value                Measured by
+=================================== ==================== ========================
+Worst slack (layout estimate)       0 ps (met)           ``make synth``
+Latest path                         lane 7 multiply,     ``make synth``
+                                    ``s1_operand_q`` to
+                                    ``s2_value_q``
+Cells                               72,999               ``make synth``
+Total area                          41,048 um2           ``make synth``
+Standard-cell area                  10,336 um2           ``make synth``
+Macro area                          30,712 um2           ``make synth``
+Flops                               16,752               ``make synth``
+=================================== ==================== ========================
+
+The macros are the 123 of binning. The sequential cells take 5,216 um2. Against the binning text
+(40,745 um2, commit 1587913) the block has 1,822 more cells, 504 more flops and 303 um2 (0.7%)
+more area, all of it standard cells. That difference also holds the in-flight change of the
+binning unit, which alone gave 40,728 um2 in 71,104 cells (see the README). The synthesis took
+29 s on four threads.
+
 Units
 -----
 
@@ -487,6 +513,34 @@ at an output port fall a few picoseconds below zero, the least being -8.7 ps (``
 ``pmd_out_pack`` ``m_axis_tvalid_o`` to ``pmd_stats`` ``beat_i``. These segments are shares of
 paths that end in the next unit. The 3 ps miss of the whole build is the ``pmd_horner_array``
 path, not one of them.
+
+With air-drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units`` now also builds ``pmd_binning`` and ``pmd_air_drift`` apart, so that the
+drift unit's share is read off by itself. On the text with drift the build apart has 81,646 cells,
+17,197 flops and 41,592 um2, 545 um2 (1.3%) more than the flat build, and it meets the clock by
+2 ps. The units that binning and drift tracking added or changed, chosen as in the unit table
+above:
+
+================= ========== ========== ====== ================================================= =========
+Unit              Cells      Macros     Flops  Latest path                                       Slack
+                  (um2)      (um2)                                                               (ps)
+================= ========== ========== ====== ================================================= =========
+pmd_binning       1,304      433        2,497  ``out_ready_i`` to ``out_q[274]``                 +58
+pmd_log_norm      947        17,612     996    ``u_log_unit.lookup_product_q`` to                +13
+                                                 ``multiply_product_q[39]``
+pmd_air_drift     226        0          331    ``update_bin_i[0]`` to ``difference_q[42]``       +6
+================= ========== ========== ====== ================================================= =========
+
+The cell area of ``pmd_log_norm`` leaves out ``pmd_air_drift``. The drift unit takes 226 um2
+(0.5% of the block), about an eighth of the 1,737 um2 of the binning unit with its row RAM, and
+121 um2 of it are its 331 flops. Its register-to-register path, the shift and add of an update
+from ``apply_shift_q`` to ``estimate_q``, meets by +6.6 ps. The rest of the drift logic, the
+update and offset steps of the log unit and the DRIFT registers, is part of ``pmd_log_norm`` and
+``pmd_regs`` and cannot be told apart in these builds. The flat builds above (41,048 um2 with
+drift, 40,728 um2 with the in-flight change alone) leave some 90 um2 for it, which is within the
+area noise between builds. The run took 1 min 29 s on two threads.
 
 Elaboration warnings
 --------------------
@@ -574,6 +628,38 @@ Target                    What it runs                                  Result  
 The equivalence checker ran on one core. The test leaves MODES at its reset value, so binning is
 off and the gate-level run forms no block. The netlist's binning logic is covered there by the
 equivalence proof alone.
+
+With air-drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` now runs two tests, each in a simulation of its own, and judges them together.
+``drift.all_modes`` has charge sharing, pile-up correction, binning and drift tracking on, with bad
+pixels, input gaps and output backpressure, in views of 240 pixels (one in four sent short) in rows
+of 15. It forms 64 blocks a view and checks all 512 pixel beats and 8 trailers of its eight views
+against the reference model. It also checks that the estimates moved and that the views with drift
+off differ from those with it on. At gate level it ran the same 38,649 cycles as in the RTL and read
+the same four estimates (362703, 1358717, 836692 and 2987109). The checks ran on the 72,999-cell
+netlist of the RTL of commit 944e691, on the netlist of one ``make synth``:
+
+========================= ============================================= =============== ==========
+Target                    What it runs                                  Result          Run time
+========================= ============================================= =============== ==========
+``make xreset``           as above                                      pass            4 s
+``make equivalence``      as above, 123 macros compared at their pins   equivalent      1 min 29 s
+                                                                        (exit 0)
+``make gatesim``          ``first_load_back_to_back``, 2,056 output     pass            28 min 50 s
+                          beats checked against the reference model
+``make gatesim``          ``drift.all_modes``, every mode on, 520       pass            36 min 30 s
+                          output beats checked against the reference
+                          model
+========================= ============================================= =============== ==========
+
+The two gate-level runs ran side by side, beside the layout and other jobs (load average 12 to 16 on
+eight cores), and the whole target took 36 min 39 s. ``drift.all_modes`` takes 12 s in the RTL, so
+the netlist ran about 190 times slower. ``first_load_back_to_back`` ran about 56 times slower than
+its 31 s in ``dv/run_costs.txt``. The all-modes test reads back the drift registers only with
+nothing in flight, and its views are predicted by the model alone (see the README), so the
+gate-level run holds the netlist to the model and not to the second reference of the drift tests.
 
 Layout
 ------
@@ -1056,6 +1142,64 @@ M4 and the other mirrored columns five or fewer. The router then cleared them al
 mirrored columns stand on the same grid, so we do not know why that column was slow to clear, and
 its pins may be the first to fail in a more crowded layout. The items under "Not run, or not judged"
 above hold for this layout as well.
+
+With air-drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Air-drift tracking adds no macro, so the floorplan of binning is kept (191.7 x 318.6 um, 123
+macros, 8.640 um channels). The netlist of ``make synth`` has 72,999 cells where that of binning
+had 71,177.
+
+At the density of 0.85 the router stopped after four rounds with 226 violations left, and the flow
+ended on unrouted nets. Most of them lay in one spot of the channel left of the last register-file
+column (x = 175 to 182 um, y = 36 to 44 um), where the router found more nets than tracks. The
+cells there are the calibration loader's table write logic (``beat_data_q``,
+``u_sink.map_mask_q``, ``u_sink.write_q`` and their selects), not the drift unit. After global
+route that run had +140.6 ps of WC setup and -0.4 ps of BC hold slack. ``PLACE_DENSITY`` is now
+0.80, and the same floorplan routed clean at the first try. From ``make pnr`` on commit 497029a:
+
+=========================== ============= ============= ==============
+Figure                      After global  Sign-off      Measured by
+                            route
+=========================== ============= ============= ==============
+WC setup slack              +221.5 ps     +190.9 ps     ``make pnr``
+WC hold slack               +21.1 ps      +46.3 ps      ``make pnr``
+BC setup slack              +610.1 ps     +618.8 ps     ``make pnr``
+BC hold slack               +16.9 ps      +12.7 ps      ``make pnr``
+Unrouted nets                             0             ``make pnr``
+Router violations                         0             ``make pnr``
+Core area                   61,076 um2    61,076 um2    ``make pnr``
+Macro area                  31,459 um2    31,459 um2    ``make pnr``
+Standard-cell area          12,239 um2    12,239 um2    ``make pnr``
+Utilization                 71.5%         71.5%         ``make pnr``
+Routed equivalence                        equivalent    ``make pnr``
+                                          (exit 0)
+=========================== ============= ============= ==============
+
+The core is the same as with binning, and the placed cells take 292 um2 more (11,947 um2 at
+71.1% before). The worst paths at sign-off:
+
+=========== ================================================================================
+Check       Path
+=========== ================================================================================
+WC setup    ``s_axis_tuser`` to ``u_stats.counters_q[95]``
+WC hold     ``u_log_norm.u_log_unit.shift_tag_q[20]`` to ``lookup_tag_q[20]``
+BC setup    ``s_axis_tuser`` to ``s_axis_tready``, within the port budgets
+BC hold     ``u_cal_loader.u_sink.write_q[65]`` to the bad-pixel map macro of ``u_neighbour``
+=========== ================================================================================
+
+The latest lane path (lane 0, ``s1_x_q[2]`` to ``s2_value_q[39]``) was the worst WC setup path
+after global route, at +221.5 ps. The reset recovery checks meet by 1,082.7 ps at WC and the
+removal checks by 120.5 ps at BC. The routed netlist was proved against the RTL with the 123
+macros compared at their pins.
+
+The router started from 13,998 violations and was down to 4 to 15 after five iterations. Most of
+those sat on M4 at x = 99.73 um, the pin edge of the mirrored register-file column at x =
+91.368 um, the column that was slow to clear with binning as well. They were gone after seven
+iterations. The flow took 17 min 22 s on two threads (12 min 33 s of it detailed route) and the
+whole target 19 min 35 s, of which the reference and the proof took about 2 min, with other jobs
+loading the machine (load average 12 to 16 on eight cores). The run at 0.85 took 11 min 9 s to
+its stop. The density of 0.80 has not been run on the text with binning alone.
 
 Port to port paths
 ~~~~~~~~~~~~~~~~~~
