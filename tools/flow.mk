@@ -114,8 +114,8 @@ GATE_WALL_LIMIT ?= 5400
 # test_. The second has every mode on, so that blocks and drift updates run at gate level.
 GATE_TESTS ?= top:first_load_back_to_back drift:all_modes
 
-# Each test runs in a simulation of its own and is judged as in make test. The netlist runs some
-# 50 times slower than the RTL, so its wall-clock limit is longer than that of the test runs.
+# Each test runs in a simulation of its own and is judged as in make test. The netlist runs 50 to
+# 200 times slower than the RTL, so its wall-clock limit is longer than that of the test runs.
 # $(1) module, $(2) function
 define gate_test
 GATE_RUNS += cocotb:gate.$(1).$(2):$(GATE_DIR)/$(1).$(2)
