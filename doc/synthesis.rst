@@ -1198,8 +1198,11 @@ those sat on M4 at x = 99.73 um, the pin edge of the mirrored register-file colu
 91.368 um, the column that was slow to clear with binning as well. They were gone after seven
 iterations. The flow took 17 min 22 s on two threads (12 min 33 s of it detailed route) and the
 whole target 19 min 35 s, of which the reference and the proof took about 2 min, with other jobs
-loading the machine (load average 12 to 16 on eight cores). The run at 0.85 took 11 min 9 s to
-its stop. The density of 0.80 has not been run on the text with binning alone.
+loading the machine (load average 12 to 16 on eight cores). A second run on four threads gave the
+same layout at every step (the same checksums of every stage) and the same figures, in 9 min 4 s
+for the flow (7 min 1 s of it detailed route) and 10 min 30 s for the whole target. The run at
+0.85 took 11 min 9 s to its stop. The density of 0.80 has not been run on the text with binning
+alone.
 
 Port to port paths
 ~~~~~~~~~~~~~~~~~~
