@@ -26,4 +26,6 @@ rtl/pmd_payload.svh
 rtl/pmd_ram_1p.sv
 rtl/pmd_fifo.sv
 rtl/pmd_binning.sv
+formal/neighbour/pmd_pixel_env.svh
+formal/binning/pmd_binning_env.svh
 formal/binning/pmd_binning_flow_formal.sv

@@ -44,115 +44,22 @@ module pmd_binning_flow_formal
   localparam int unsigned AGE_W = 7;
   localparam int unsigned RUN_W = 4;
 
-  // RESET
-  // The solver takes this initial value as the first state, to hold reset in step 0 only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Data words stay 0, because no property below reads them.
+  function automatic window_pixel_t free_pixel();
+    return '0;
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  `include "pmd_binning_env.svh"
 
-  // PARAMETERS
-  // The unit reads only the binning bit of each epoch.
-  pmd_params_t [1:0] params;
+  // BLOCKS CLOSED
+  logic [COUNT_W-1:0] closed_q;  // blocks closed by the view's pixels so far
+  logic [COUNT_W-1:0] blocks_q;  // BW for every block row that the view has started
+  logic [COUNT_W-1:0] closed;
+  logic [COUNT_W-1:0] blocks;
+  logic [AGE_W-1:0]   wait_run_q;
 
-  always_comb begin
-    params = '0;
-    for (int unsigned e = 0; e < 2; e++) begin
-      params[e].modes[MODE_BINNING] = binning_i[e];
-    end
-  end
-
-  // INPUT STREAM
-  // The harness numbers the pixels of a view, keeps its frame position and draws the view's row
-  // width, epoch and wide bit with its first pixel. Data words stay 0, because no property
-  // below reads them.
-  logic [PIX_W-1:0]    index_q;
-  logic [COLUMN_W-1:0] column_q;
-  logic [PIX_W-1:0]    row_q;
-  logic [WIDTH_W-1:0]  row_pixels_q;
-  logic                epoch_q;
-  logic                wide_q;
-  logic [COUNT_W-1:0]  closed_q;  // blocks closed by the view's pixels so far
-  logic [COUNT_W-1:0]  blocks_q;  // BW for every block row that the view has started
-  logic                view_first;
-  logic [WIDTH_W-1:0]  row_pixels;
-  logic [COLUMN_W-1:0] column;
-  logic [PIX_W-1:0]    row;
-  logic                epoch;
-  logic                wide;
-  logic                row_end;
-  logic [COUNT_W-1:0]  closed;
-  logic [COUNT_W-1:0]  blocks;
-  window_pixel_t       in_pixel;
-
-  assign view_first = index_q == '0;
-  assign row_pixels = view_first ? in_row_pixels_i : row_pixels_q;
-  assign column     = view_first ? '0 : column_q;
-  assign row        = view_first ? '0 : row_q;
-  assign epoch      = view_first ? in_epoch_i : epoch_q;
-  assign wide       = view_first ? in_wide_i : wide_q;
-  assign closed     = view_first ? '0 : closed_q;
-  assign blocks     = view_first ? '0 : blocks_q;
-  assign row_end    = in_view_last_i ||
-      (wide ? in_row_end_i : WIDTH_W'(column) == row_pixels - 1'b1);
-
-  always_comb begin
-    in_pixel                = '0;
-    in_pixel.tag.index      = index_q;
-    in_pixel.tag.row_end    = row_end;
-    in_pixel.tag.view_first = view_first;
-    in_pixel.tag.view_last  = in_view_last_i;
-    in_pixel.tag.epoch      = epoch;
-    in_pixel.tag.wide       = wide;
-    in_pixel.tag.bad        = in_bad_i;
-    in_pixel.tag.flags      = in_flags_i;
-    in_pixel.row_pixels     = row_pixels;
-    in_pixel.members        = MEMBER_W'(1);
-  end
-
-  // DESIGN UNDER PROOF
-  logic                             in_ready;
-  logic                             out_valid;
-  window_pixel_t                    out_pixel;
-  logic                             merge_valid;
-  logic                             merge_epoch;
-  logic signed [FLIGHT_DELTA_W-1:0] merge_delta;
-
-  pmd_binning #(
-      .CFG           (CFG),
-      .window_pixel_t(window_pixel_t)
-  ) u_binning (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (in_valid_i),
-      .in_ready_o   (in_ready),
-      .in_data_i    (in_pixel),
-      .out_valid_o  (out_valid),
-      .out_ready_i  (out_ready_i),
-      .out_data_o   (out_pixel),
-      .params_i     (params),
-      .merge_valid_o(merge_valid),
-      .merge_epoch_o(merge_epoch),
-      .merge_delta_o(merge_delta)
-  );
-
-  // HANDSHAKES
-  logic             in_taken;
-  logic             out_taken;
-  logic             in_waiting;
-  logic             out_stalled;
-  logic             in_waiting_q;
-  window_pixel_t    in_pixel_q;
-  logic [RUN_W-1:0] stall_run_q;
-  logic [AGE_W-1:0] wait_run_q;
-
-  assign in_taken    = in_valid_i && in_ready;
-  assign out_taken   = out_valid && out_ready_i;
-  assign in_waiting  = in_valid_i && !in_ready;
-  assign out_stalled = out_valid && !out_ready_i;
+  assign closed = view_first ? '0 : closed_q;
+  assign blocks = view_first ? '0 : blocks_q;
 
   // BLOCKS DUE
   // A binned pixel in an odd row closes the block of its column pair at an odd column or at its
@@ -183,110 +90,34 @@ module pmd_binning_flow_formal
   end
 
   // COUNTS
-  logic [ORDER_W-1:0]              due_q;  // beats due, modulo 2^ORDER_W
-  logic [ORDER_W-1:0]              out_order_q;  // beats taken, modulo 2^ORDER_W
-  logic [ORDER_W-1:0]              outstanding;
-  logic [VIEWS_W-1:0]              views_q;  // views entered and not yet ended at the output
-  logic [1:0][FLIGHT_W-1:0]        flight_q;  // per epoch
-  logic [1:0][FLIGHT_W-1:0]        flight;
-  logic [1:0]                      epoch_open_q;
-  logic [1:0]                      binning_q;
-  logic                            out_view_end;
+  logic [ORDER_W-1:0] due_q;  // beats due, modulo 2^ORDER_W
+  logic [ORDER_W-1:0] out_order_q;  // beats taken, modulo 2^ORDER_W
+  logic [ORDER_W-1:0] outstanding;
+  logic [VIEWS_W-1:0] views_q;  // views entered and not yet ended at the output
+  logic               out_view_end;
 
   assign outstanding  = due_q - out_order_q;
   assign out_view_end = out_taken && out_pixel.tag.view_last;
 
-  always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      flight[e] = flight_q[e];
-      if (in_taken && epoch == 1'(e)) begin
-        flight[e] = flight[e] + 1'b1;
-      end
-      if (merge_valid && merge_epoch == 1'(e)) begin
-        flight[e] = flight[e] + FLIGHT_W'(merge_delta);
-      end
-      if (out_taken && out_pixel.tag.epoch == 1'(e)) begin
-        flight[e] = flight[e] - 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q      <= '0;
-      column_q     <= '0;
-      row_q        <= '0;
-      row_pixels_q <= '0;
-      epoch_q      <= 1'b0;
-      wide_q       <= 1'b0;
-      closed_q     <= '0;
-      blocks_q     <= '0;
-      in_waiting_q <= 1'b0;
-      in_pixel_q   <= '0;
-      stall_run_q  <= '0;
-      wait_run_q   <= '0;
-      due_q        <= '0;
-      out_order_q  <= '0;
-      views_q      <= '0;
-      flight_q     <= '0;
-      epoch_open_q <= '0;
+      closed_q    <= '0;
+      blocks_q    <= '0;
+      wait_run_q  <= '0;
+      due_q       <= '0;
+      out_order_q <= '0;
+      views_q     <= '0;
     end else begin
       if (in_taken) begin
-        index_q  <= in_view_last_i ? '0 : index_q + 1'b1;
-        column_q <= row_end ? '0 : column + 1'b1;
-        row_q    <= in_view_last_i ? '0 : row_end ? row + 1'b1 : row;
         closed_q <= closed + COUNT_W'(in_binned && in_closes);
         blocks_q <= frame_blocks;
-        if (view_first) begin
-          row_pixels_q <= in_row_pixels_i;
-          epoch_q      <= in_epoch_i;
-          wide_q       <= in_wide_i;
-        end
-        epoch_open_q[epoch] <= !in_view_last_i;
       end
-      in_waiting_q <= in_waiting;
-      in_pixel_q   <= in_pixel;
-      stall_run_q  <= out_stalled ? stall_run_q + 1'b1 : '0;
-      wait_run_q   <= in_waiting ? wait_run_q + 1'b1 : '0;
-      due_q        <= due_q + ORDER_W'(new_due);
+      wait_run_q <= in_waiting ? wait_run_q + 1'b1 : '0;
+      due_q      <= due_q + ORDER_W'(new_due);
       if (out_taken) begin
         out_order_q <= out_order_q + 1'b1;
       end
-      views_q  <= views_q + VIEWS_W'(in_taken && view_first) - VIEWS_W'(out_view_end);
-      flight_q <= flight;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    binning_q <= binning_i;
-  end
-
-  // ENVIRONMENT
-  // The binning mode of an epoch holds while a view of that epoch is open or waits at the input
-  // and while a pixel or block of that epoch is in flight, so it changes only between views.
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-      if (in_waiting_q) begin
-        assume (in_valid_i && in_pixel == in_pixel_q);
-      end
-      if (out_stalled) begin
-        assume (32'(stall_run_q) < STALL_MAX);
-      end
-      if (view_first && !in_wide_i) begin
-        assume (in_row_pixels_i != '0 && 32'(in_row_pixels_i) <= ROW_MAX);
-      end
-      if (32'(index_q) == CFG.PIXELS_MAX - 1) begin
-        assume (in_view_last_i);
-      end
-      for (int unsigned e = 0; e < 2; e++) begin
-        if (epoch_open_q[e] || flight_q[e] != '0 || (in_waiting_q && in_pixel_q.tag.epoch == 1'(e)))
-        begin
-          assume (binning_i[e] == binning_q[e]);
-        end
-      end
+      views_q <= views_q + VIEWS_W'(in_taken && view_first) - VIEWS_W'(out_view_end);
     end
   end
 

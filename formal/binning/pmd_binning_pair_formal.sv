@@ -39,64 +39,33 @@ module pmd_binning_pair_formal
   localparam int unsigned VIEW_W = $clog2(VIEWS);
   localparam int unsigned RUN_W = 4;
 
-  // RESET
-  // The solver takes this initial value as the first state, to hold reset in step 0 only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
   // INPUT STREAM
-  logic [PIX_W-1:0]    index_q;
-  logic [COLUMN_W-1:0] column_q;
-  logic [PIX_W-1:0]    row_q;
-  logic [WIDTH_W-1:0]  row_pixels_q;
-  logic                epoch_q;
-  logic                wide_q;
-  logic [FLUX_W-1:0]   flux_q;
-  logic                view_first;
-  logic [WIDTH_W-1:0]  row_pixels;
-  logic [COLUMN_W-1:0] column;
-  logic [PIX_W-1:0]    row;
-  logic                epoch;
-  logic                wide;
-  logic                row_end;
-  corr_pixel_t         in_pixel;
+  corr_pixel_t in_pixel;
+  logic        in_ready;
+  logic        out_valid;
 
-  assign view_first = index_q == '0;
-  assign row_pixels = view_first ? in_row_pixels_i : row_pixels_q;
-  assign column     = view_first ? '0 : column_q;
-  assign row        = view_first ? '0 : row_q;
-  assign epoch      = view_first ? in_epoch_i : epoch_q;
-  assign wide       = view_first ? in_wide_i : wide_q;
-  assign row_end    = in_view_last_i ||
-      (wide ? in_row_end_i : WIDTH_W'(column) == row_pixels - 1'b1);
+  `include "pmd_pixel_env.svh"
+
+  logic [PIX_W-1:0]  row_q;
+  logic [PIX_W-1:0]  row;
+  logic [FLUX_W-1:0] flux_q;
+
+  assign row = view_first ? '0 : row_q;
 
   always_comb begin
-    in_pixel                = '0;
-    in_pixel.tag.index      = index_q;
-    in_pixel.tag.row_end    = row_end;
-    in_pixel.tag.view_first = view_first;
-    in_pixel.tag.view_last  = in_view_last_i;
-    in_pixel.tag.epoch      = epoch;
-    in_pixel.tag.wide       = wide;
-    in_pixel.tag.flags      = in_flags_i;
-    in_pixel.flux           = view_first ? in_flux_i : flux_q;
-    in_pixel.row_pixels     = row_pixels;
-    in_pixel.starved        = in_starved_i;
-    in_pixel.count          = in_count_i;
+    in_pixel            = '0;
+    in_pixel.tag        = in_tag;
+    in_pixel.flux       = view_first ? in_flux_i : flux_q;
+    in_pixel.row_pixels = row_pixels;
+    in_pixel.starved    = in_starved_i;
+    in_pixel.count      = in_count_i;
   end
 
   // UNITS UNDER PROOF
   table_write_t                     table_write;
-  logic                             in_ready;
   logic                             middle_valid;
   logic                             middle_ready;
   window_pixel_t                    middle_pixel;
-  logic                             out_valid;
   window_pixel_t                    out_pixel;
   logic                             merge_valid;
   logic                             merge_epoch;
@@ -142,20 +111,6 @@ module pmd_binning_pair_formal
       .merge_delta_o(merge_delta)
   );
 
-  // HANDSHAKES
-  logic             in_taken;
-  logic             out_taken;
-  logic             in_waiting;
-  logic             out_stalled;
-  logic             in_waiting_q;
-  corr_pixel_t      in_pixel_q;
-  logic [RUN_W-1:0] stall_run_q;
-
-  assign in_taken    = in_valid_i && in_ready;
-  assign out_taken   = out_valid && out_ready_i;
-  assign in_waiting  = in_valid_i && !in_ready;
-  assign out_stalled = out_valid && !out_ready_i;
-
   // VIEWS INSIDE
   // Every view is entered when its last pixel enters, with its epoch, its binned bit and the
   // beats it owes: BW x BH blocks if binned, its pixels otherwise.
@@ -197,30 +152,17 @@ module pmd_binning_pair_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q       <= '0;
-      column_q      <= '0;
       row_q         <= '0;
-      row_pixels_q  <= '0;
-      epoch_q       <= 1'b0;
-      wide_q        <= 1'b0;
       flux_q        <= '0;
-      in_waiting_q  <= 1'b0;
-      in_pixel_q    <= '0;
-      stall_run_q   <= '0;
       views_in_q    <= '0;
       views_out_q   <= '0;
       beat_q        <= '0;
       beat_column_q <= '0;
     end else begin
       if (in_taken) begin
-        index_q  <= in_view_last_i ? '0 : index_q + 1'b1;
-        column_q <= row_end ? '0 : column + 1'b1;
-        row_q    <= in_view_last_i ? '0 : row_end ? row + 1'b1 : row;
+        row_q <= in_view_last_i ? '0 : row_end ? row + 1'b1 : row;
         if (view_first) begin
-          row_pixels_q <= in_row_pixels_i;
-          epoch_q      <= in_epoch_i;
-          wide_q       <= in_wide_i;
-          flux_q       <= in_flux_i;
+          flux_q <= in_flux_i;
         end
         if (in_view_last_i) begin
           view_q[VIEW_W'(views_in_q)] <= '{
@@ -232,9 +174,6 @@ module pmd_binning_pair_formal
           views_in_q <= views_in_q + 1'b1;
         end
       end
-      in_waiting_q <= in_waiting;
-      in_pixel_q   <= in_pixel;
-      stall_run_q  <= out_stalled ? stall_run_q + 1'b1 : '0;
       if (out_taken) begin
         if (out_pixel.tag.view_last) begin
           views_out_q   <= views_out_q + 1'b1;
@@ -261,22 +200,7 @@ module pmd_binning_pair_formal
   end
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-      if (in_waiting_q) begin
-        assume (in_valid_i && in_pixel == in_pixel_q);
-      end
-      if (out_stalled) begin
-        assume (32'(stall_run_q) < STALL_MAX);
-      end
-      if (view_first && !in_wide_i) begin
-        assume (in_row_pixels_i != '0 && 32'(in_row_pixels_i) <= ROW_MAX);
-      end
-      if (32'(index_q) == CFG.PIXELS_MAX - 1) begin
-        assume (in_view_last_i);
-      end
+    if (started_q) begin
       if (views_open != '0 || in_waiting_q) begin
         for (int unsigned e = 0; e < 2; e++) begin
           assume (params_i[e].modes == modes_q[e]);

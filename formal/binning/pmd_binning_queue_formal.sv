@@ -6,7 +6,9 @@ module pmd_binning_queue_formal
     parameter int unsigned STALL_MAX      = 3,
     parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
     parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
-    parameter logic [3:0]  CHECKS         = 4'b1111  // in-flight count, latency, members and order
+    parameter logic [3:0]  CHECKS         = 4'b1111,  // in-flight count, latency, members and order
+    parameter bit          FREE_DATA      = 1'b0,
+    parameter int unsigned DATA_W         = 1024
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,7 +25,8 @@ module pmd_binning_queue_formal
     input logic                       out_ready_i,
     input logic [1:0]                 binning_i,        // MODES.BINNING of each epoch
     input logic                       watch_beat_i,
-    input logic [pixel_width(CFG):0]  watch_offset_i
+    input logic [pixel_width(CFG):0]  watch_offset_i,
+    input logic [DATA_W-1:0]          in_data_i  // data, sequence number and unused fields
 );
 
   // SIZES AND PAYLOADS
@@ -48,104 +51,14 @@ module pmd_binning_queue_formal
   // starved bits and then entered.
   localparam int unsigned ENTERED_LSB = BINS + 2;
 
-  // RESET
-  // The solver takes this initial value as the first state, to hold reset in step 0 only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // With FREE_DATA the data words, the sequence number and the fields that the neighbour unit
+  // sets are free in every cycle, so the proof holds whatever the unit before sends in them.
+  // Otherwise they stay 0.
+  function automatic window_pixel_t free_pixel();
+    return FREE_DATA ? window_pixel_t'(in_data_i) : '0;
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  // PARAMETERS
-  pmd_params_t [1:0] params;
-
-  always_comb begin
-    params = '0;
-    for (int unsigned e = 0; e < 2; e++) begin
-      params[e].modes[MODE_BINNING] = binning_i[e];
-    end
-  end
-
-  // INPUT STREAM
-  logic [PIX_W-1:0]    index_q;
-  logic [COLUMN_W-1:0] column_q;
-  logic [PIX_W-1:0]    row_q;
-  logic [WIDTH_W-1:0]  row_pixels_q;
-  logic                epoch_q;
-  logic                wide_q;
-  logic                view_first;
-  logic [WIDTH_W-1:0]  row_pixels;
-  logic [COLUMN_W-1:0] column;
-  logic [PIX_W-1:0]    row;
-  logic                epoch;
-  logic                wide;
-  logic                row_end;
-  window_pixel_t       in_pixel;
-
-  assign view_first = index_q == '0;
-  assign row_pixels = view_first ? in_row_pixels_i : row_pixels_q;
-  assign column     = view_first ? '0 : column_q;
-  assign row        = view_first ? '0 : row_q;
-  assign epoch      = view_first ? in_epoch_i : epoch_q;
-  assign wide       = view_first ? in_wide_i : wide_q;
-  assign row_end    = in_view_last_i ||
-      (wide ? in_row_end_i : WIDTH_W'(column) == row_pixels - 1'b1);
-
-  always_comb begin
-    in_pixel                = '0;
-    in_pixel.tag.index      = index_q;
-    in_pixel.tag.row_end    = row_end;
-    in_pixel.tag.view_first = view_first;
-    in_pixel.tag.view_last  = in_view_last_i;
-    in_pixel.tag.epoch      = epoch;
-    in_pixel.tag.wide       = wide;
-    in_pixel.tag.bad        = in_bad_i;
-    in_pixel.tag.flags      = in_flags_i;
-    in_pixel.row_pixels     = row_pixels;
-    in_pixel.members        = MEMBER_W'(1);
-  end
-
-  // DESIGN UNDER PROOF
-  logic                             in_ready;
-  logic                             out_valid;
-  window_pixel_t                    out_pixel;
-  logic                             merge_valid;
-  logic                             merge_epoch;
-  logic signed [FLIGHT_DELTA_W-1:0] merge_delta;
-
-  pmd_binning #(
-      .CFG           (CFG),
-      .window_pixel_t(window_pixel_t)
-  ) u_binning (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (in_valid_i),
-      .in_ready_o   (in_ready),
-      .in_data_i    (in_pixel),
-      .out_valid_o  (out_valid),
-      .out_ready_i  (out_ready_i),
-      .out_data_o   (out_pixel),
-      .params_i     (params),
-      .merge_valid_o(merge_valid),
-      .merge_epoch_o(merge_epoch),
-      .merge_delta_o(merge_delta)
-  );
-
-  // HANDSHAKES
-  logic             in_taken;
-  logic             out_taken;
-  logic             in_waiting;
-  logic             out_stalled;
-  logic             in_waiting_q;
-  window_pixel_t    in_pixel_q;
-  logic [RUN_W-1:0] stall_run_q;
-
-  assign in_taken    = in_valid_i && in_ready;
-  assign out_taken   = out_valid && out_ready_i;
-  assign in_waiting  = in_valid_i && !in_ready;
-  assign out_stalled = out_valid && !out_ready_i;
+  `include "pmd_binning_env.svh"
 
   // BLOCK GEOMETRY
   logic                in_binned;
@@ -295,101 +208,23 @@ module pmd_binning_queue_formal
   end
 
   // COUNTS
-  logic [1:0][FLIGHT_W-1:0] flight_q;  // per epoch
-  logic [1:0][FLIGHT_W-1:0] flight;
-  logic [1:0]               epoch_open_q;
-  logic [1:0]               binning_q;
-  logic [COUNT_W-1:0]       out_members_q;  // members of the output view's blocks so far
-  logic [MEMBER_W-1:0]      entered;
+  logic [COUNT_W-1:0]  out_members_q;  // members of the output view's blocks so far
+  logic [MEMBER_W-1:0] entered;
 
   assign entered = MEMBER_W'(1) - MEMBER_W'(merge_delta);
 
-  always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      flight[e] = flight_q[e];
-      if (in_taken && epoch == 1'(e)) begin
-        flight[e] = flight[e] + 1'b1;
-      end
-      if (merge_valid && merge_epoch == 1'(e)) begin
-        flight[e] = flight[e] + FLIGHT_W'(merge_delta);
-      end
-      if (out_taken && out_pixel.tag.epoch == 1'(e)) begin
-        flight[e] = flight[e] - 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q       <= '0;
-      column_q      <= '0;
-      row_q         <= '0;
-      row_pixels_q  <= '0;
-      epoch_q       <= 1'b0;
-      wide_q        <= 1'b0;
-      in_waiting_q  <= 1'b0;
-      in_pixel_q    <= '0;
-      stall_run_q   <= '0;
       due_q         <= '0;
       out_order_q   <= '0;
       taken_q       <= '0;
-      flight_q      <= '0;
-      epoch_open_q  <= '0;
       out_members_q <= '0;
     end else begin
-      if (in_taken) begin
-        index_q  <= in_view_last_i ? '0 : index_q + 1'b1;
-        column_q <= row_end ? '0 : column + 1'b1;
-        row_q    <= in_view_last_i ? '0 : row_end ? row + 1'b1 : row;
-        if (view_first) begin
-          row_pixels_q <= in_row_pixels_i;
-          epoch_q      <= in_epoch_i;
-          wide_q       <= in_wide_i;
-        end
-        epoch_open_q[epoch] <= !in_view_last_i;
-      end
-      in_waiting_q <= in_waiting;
-      in_pixel_q   <= in_pixel;
-      stall_run_q  <= out_stalled ? stall_run_q + 1'b1 : '0;
-      due_q        <= due_q + new_due;
-      taken_q      <= taken;
-      flight_q     <= flight;
+      due_q   <= due_q + new_due;
+      taken_q <= taken;
       if (out_taken) begin
         out_order_q   <= out_order_q + 1'b1;
         out_members_q <= out_pixel.tag.view_last ? '0 : out_members_q + COUNT_W'(entered);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    binning_q <= binning_i;
-  end
-
-  // ENVIRONMENT
-  // The binning mode of an epoch holds while a view of that epoch is open or waits at the input
-  // and while a pixel or block of that epoch is in flight, so it changes only between views.
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-      if (in_waiting_q) begin
-        assume (in_valid_i && in_pixel == in_pixel_q);
-      end
-      if (out_stalled) begin
-        assume (32'(stall_run_q) < STALL_MAX);
-      end
-      if (view_first && !in_wide_i) begin
-        assume (in_row_pixels_i != '0 && 32'(in_row_pixels_i) <= ROW_MAX);
-      end
-      if (32'(index_q) == CFG.PIXELS_MAX - 1) begin
-        assume (in_view_last_i);
-      end
-      for (int unsigned e = 0; e < 2; e++) begin
-        if (epoch_open_q[e] || flight_q[e] != '0 || (in_waiting_q && in_pixel_q.tag.epoch == 1'(e)))
-        begin
-          assume (binning_i[e] == binning_q[e]);
-        end
       end
     end
   end

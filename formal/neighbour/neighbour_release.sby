@@ -22,4 +22,5 @@ rtl/pmd_payload.svh
 rtl/pmd_ram_1p.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_neighbour.sv
+formal/neighbour/pmd_pixel_env.svh
 formal/neighbour/pmd_neighbour_flow_formal.sv

@@ -11,7 +11,8 @@ module pmd_neighbour_flow_formal
     parameter bit          CHECK_ORDER    = 1'b1,
     parameter bit          CHECK_PROGRESS = 1'b1,
     parameter bit          CHECK_READS    = 1'b1,
-    parameter bit          CHECK_RELEASE  = 1'b0
+    parameter bit          CHECK_RELEASE  = 1'b0,
+    parameter bit          CHECK_OUTPUT   = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,30 +47,14 @@ module pmd_neighbour_flow_formal
   localparam int unsigned RUN_W = 4;
   localparam int unsigned IN_FLIGHT_MAX = 3 * ROW_MAX + 6;
 
-  // RESET
-  // The solver takes this initial value as the first state, to hold reset in step 0 only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
   // INPUT STREAM
-  // The harness numbers the pixels of a view and draws the view's row width, epoch, wide bit
-  // and flux with its first pixel.
-  logic [PIX_W-1:0]    index_q;
-  logic [COLUMN_W-1:0] column_q;
-  logic [WIDTH_W-1:0]  row_pixels_q;
-  logic                epoch_q;
-  logic                wide_q;
+  corr_pixel_t in_pixel;
+  logic        in_ready;
+  logic        out_valid;
+
+  `include "pmd_pixel_env.svh"
+
   logic [FLUX_W-1:0]   flux_q;
-  logic                view_first;
-  logic [WIDTH_W-1:0]  row_pixels;
-  logic [COLUMN_W-1:0] column;
-  logic                wide;
-  logic                row_end;
   logic [1:0]          row_q;  // row of the next pixel, saturating at 2
   logic [1:0]          row;
   logic                correct_q;  // charge sharing in effect for the view of the latest pixel
@@ -77,37 +62,22 @@ module pmd_neighbour_flow_formal
   logic [COLUMN_W-1:0] last_column_q;  // column and row of the latest pixel taken
   logic [1:0]          last_row_q;
   tag_t                last_tag_q;
-  corr_pixel_t         in_pixel;
 
-  assign view_first = index_q == '0;
-  assign row_pixels = view_first ? in_row_pixels_i : row_pixels_q;
-  assign column     = view_first ? '0 : column_q;
-  assign wide       = view_first ? in_wide_i : wide_q;
-  assign row        = view_first ? 2'd0 : row_q;
-  assign correct    = view_first ?
+  assign row     = view_first ? 2'd0 : row_q;
+  assign correct = view_first ?
       params_i[in_epoch_i].modes[MODE_CHARGE_SHARING] && !in_wide_i : correct_q;
-  assign row_end    = in_view_last_i ||
-      (wide ? in_row_end_i : WIDTH_W'(column) == row_pixels - 1'b1);
 
   always_comb begin
-    in_pixel                = '0;
-    in_pixel.tag.index      = index_q;
-    in_pixel.tag.row_end    = row_end;
-    in_pixel.tag.view_first = view_first;
-    in_pixel.tag.view_last  = in_view_last_i;
-    in_pixel.tag.epoch      = view_first ? in_epoch_i : epoch_q;
-    in_pixel.tag.wide       = wide;
-    in_pixel.tag.flags      = in_flags_i;
-    in_pixel.flux           = view_first ? in_flux_i : flux_q;
-    in_pixel.row_pixels     = row_pixels;
-    in_pixel.starved        = in_starved_i;
-    in_pixel.count          = in_count_i;
+    in_pixel            = '0;
+    in_pixel.tag        = in_tag;
+    in_pixel.flux       = view_first ? in_flux_i : flux_q;
+    in_pixel.row_pixels = row_pixels;
+    in_pixel.starved    = in_starved_i;
+    in_pixel.count      = in_count_i;
   end
 
   // DESIGN UNDER PROOF
   table_write_t  table_write;
-  logic          in_ready;
-  logic          out_valid;
   window_pixel_t out_pixel;
 
   assign table_write = table_write_i;
@@ -132,32 +102,16 @@ module pmd_neighbour_flow_formal
       .table_write_i      (table_write)
   );
 
-  // HANDSHAKES AND COUNTS
-  logic               in_taken;
-  logic               out_taken;
-  logic               in_waiting;
-  logic               out_stalled;
+  // COUNTS
   logic [ORDER_W-1:0] in_order_q;  // pixels taken, modulo 2^ORDER_W
   logic [ORDER_W-1:0] out_order_q;
   logic [ORDER_W-1:0] in_flight;
-  logic               in_waiting_q;
-  corr_pixel_t        in_pixel_q;
-  logic [RUN_W-1:0]   stall_run_q;
   logic [AGE_W-1:0]   wait_run_q;
 
-  assign in_taken    = in_valid_i && in_ready;
-  assign out_taken   = out_valid && out_ready_i;
-  assign in_waiting  = in_valid_i && !in_ready;
-  assign out_stalled = out_valid && !out_ready_i;
-  assign in_flight   = in_order_q - out_order_q;
+  assign in_flight = in_order_q - out_order_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q       <= '0;
-      column_q      <= '0;
-      row_pixels_q  <= '0;
-      epoch_q       <= 1'b0;
-      wide_q        <= 1'b0;
       flux_q        <= '0;
       row_q         <= '0;
       correct_q     <= 1'b0;
@@ -166,34 +120,23 @@ module pmd_neighbour_flow_formal
       last_tag_q    <= '0;
       in_order_q    <= '0;
       out_order_q   <= '0;
-      in_waiting_q  <= 1'b0;
-      in_pixel_q    <= '0;
-      stall_run_q   <= '0;
       wait_run_q    <= '0;
     end else begin
       if (in_taken) begin
         in_order_q    <= in_order_q + 1'b1;
-        index_q       <= in_view_last_i ? '0 : index_q + 1'b1;
-        column_q      <= row_end ? '0 : column + 1'b1;
         row_q         <= in_view_last_i ? 2'd0 : !row_end ? row : (row == 2'd0) ? 2'd1 : 2'd2;
         correct_q     <= correct;
         last_column_q <= column;
         last_row_q    <= row;
         last_tag_q    <= in_pixel.tag;
         if (view_first) begin
-          row_pixels_q <= in_row_pixels_i;
-          epoch_q      <= in_epoch_i;
-          wide_q       <= in_wide_i;
-          flux_q       <= in_flux_i;
+          flux_q <= in_flux_i;
         end
       end
       if (out_taken) begin
         out_order_q <= out_order_q + 1'b1;
       end
-      in_waiting_q <= in_waiting;
-      in_pixel_q   <= in_pixel;
-      stall_run_q  <= out_stalled ? stall_run_q + 1'b1 : '0;
-      wait_run_q   <= in_waiting ? wait_run_q + 1'b1 : '0;
+      wait_run_q <= in_waiting ? wait_run_q + 1'b1 : '0;
     end
   end
 
@@ -230,24 +173,8 @@ module pmd_neighbour_flow_formal
     end
   end
 
-  // ENVIRONMENT
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-      if (in_waiting_q) begin
-        assume (in_valid_i && in_pixel == in_pixel_q);
-      end
-      if (out_stalled) begin
-        assume (32'(stall_run_q) < STALL_MAX);
-      end
-      if (view_first && !in_wide_i) begin
-        assume (in_row_pixels_i != '0 && 32'(in_row_pixels_i) <= ROW_MAX);
-      end
-      if (32'(index_q) == CFG.PIXELS_MAX - 1) begin
-        assume (in_view_last_i);
-      end
+    if (started_q) begin
       for (int unsigned e = 0; e < 2; e++) begin
         if (epoch_open_q[e] || epoch_inside_q[e]) begin
           assume (params_i[e].modes == modes_q[e]);
@@ -1159,6 +1086,41 @@ module pmd_neighbour_flow_formal
     end
   end
 
+  // OUTPUT FORM
+  // What the binning unit's proofs take of their input: the pixel is held until its handshake,
+  // it is one unbinned member, and its wide bit is the input's.
+  logic          out_stalled_q;
+  window_pixel_t out_pixel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_stalled_q <= 1'b0;
+    end else begin
+      out_stalled_q <= out_stalled;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_pixel_q <= out_pixel;
+  end
+
+  always_comb begin
+    if (rst_ni && started_q && CHECK_OUTPUT) begin
+      if (u_neighbour.result_valid_q) begin
+        assert (u_neighbour.result_q.members == MEMBER_W'(1) && !u_neighbour.result_q.binned);
+      end
+      if (watching_q && place_q != PLACE_LOOK && place_q != PLACE_OUT) begin
+        assert (!watched_q.tag.wide);
+      end
+      if (watching_q && place_q == PLACE_RESULT) begin
+        assert (u_neighbour.result_q.tag.wide == watched_q.tag.wide);
+      end
+      if (watching_q && place_q == PLACE_OUT) begin
+        assert (out_pixel.tag.wide == watched_q.tag.wide);
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni && started_q) begin
@@ -1189,8 +1151,19 @@ module pmd_neighbour_flow_formal
           assert (age_q < LATENCY_BOUND);
         end
       end
+      if (CHECK_OUTPUT) begin
+        if (out_stalled_q) begin
+          assert (out_valid && out_pixel == out_pixel_q);
+        end
+        if (out_valid) begin
+          assert (out_pixel.members == MEMBER_W'(1) && !out_pixel.binned);
+        end
+        if (watched_out) begin
+          assert (out_pixel.tag.wide == watched_q.tag.wide);
+        end
+      end
       if (CHECK_RELEASE && release_watched) begin
-        assert (release_met);
+        release_deadline_met : assert (release_met);
       end
       if (CHECK_READS) begin
         for (int unsigned b = 0; b < 2; b++) begin

@@ -24,4 +24,5 @@ rtl/pmd_ram_1r1w.sv
 rtl/pmd_fifo.sv
 rtl/pmd_neighbour.sv
 rtl/pmd_binning.sv
+formal/neighbour/pmd_pixel_env.svh
 formal/binning/pmd_binning_pair_formal.sv
