@@ -684,6 +684,11 @@ module pmd_neighbour
   ))
   else $error("output pixel changed before its handshake");
 
+  output_single_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> out_data_o.members == MEMBER_W'(1) && !out_data_o.binned)
+  else $error("output pixel with %0d members or marked binned", out_data_o.members);
+
   handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_ready_o, out_valid_o}))
   else $error("handshake unknown");
@@ -940,7 +945,8 @@ module pmd_neighbour
       out_data_o.tag.view_first == departing.tag.view_first &&
       out_data_o.tag.view_last == departing.tag.view_last &&
       out_data_o.tag.epoch == departing.tag.epoch &&
-      out_data_o.tag.flags == departing.tag.flags && out_data_o.starved == departing.starved &&
+      out_data_o.tag.wide == departing.tag.wide && out_data_o.tag.flags == departing.tag.flags &&
+      out_data_o.starved == departing.starved &&
       out_data_o.air_reference == departing.air_reference &&
       out_data_o.drift_clear == departing.drift_clear)
   else
