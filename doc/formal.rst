@@ -188,7 +188,15 @@ of one job side by side.
        that the reading view wrote
      - ROW_MAX 4, BINS 2, LANES 4, PIXELS_MAX 256, R = 3
      - smtbmc, induction depth 2, unbounded
-     - 30 and 68
+     - 22 and 29
+   * - ``neighbour`` (output)
+     - pmd_neighbour
+     - the properties of ``neighbour`` (order), and a stalled output pixel is held with all its
+       fields until its handshake, every output pixel is one unbinned member, and the i-th pixel
+       out has the wide bit of the i-th pixel in
+     - as ``neighbour``, with output stalls of any length
+     - smtbmc, induction depth 2, unbounded
+     - 38
    * - ``neighbour_progress`` (progress, progress_r7)
      - pmd_neighbour
      - with the output stalled at most R cycles in a row, an input waits at most 4 x ROW_MAX +
@@ -197,7 +205,7 @@ of one job side by side.
        96 cycles at R = 3, and 112 and 160 at R = 7
      - as ``neighbour``, with R = 3 and R = 7
      - smtbmc, induction depth 2, unbounded
-     - 77 and 153
+     - 39 and 51
    * - ``neighbour_release`` (release)
      - pmd_neighbour
      - counted in cycles with the output ready, a pixel with charge sharing leaves at most 9
@@ -205,14 +213,20 @@ of one job side by side.
        handshake before it if that is later
      - as ``neighbour``, R = 3
      - abc bmc3, bounded, depth 24
-     - 62
+     - 50
+   * - ``neighbour_release_proof``, in ``formal/neighbour/long`` and outside CI
+     - pmd_neighbour
+     - as ``neighbour_release`` (release), with every other check of the harness assumed
+     - as ``neighbour``, R = 3
+     - abc pdr, unbounded
+     - 231 (182 CPU seconds)
    * - ``neighbour_release`` (release_cover)
      - pmd_neighbour
      - a pixel leaves exactly 9 ready cycles after it was due, and one leaves past its 9 cycles
        exactly 6 ready cycles after the pixel before it
      - as above
      - smtbmc cover, depth 30
-     - 8
+     - 7
    * - ``ingress_progress`` (bins2, bins4, default)
      - pmd_ingress
      - with the pixel output and the record output each stalled at most R cycles in a row, a
@@ -231,7 +245,7 @@ of one job side by side.
        handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
-     - 9 and 10
+     - 5 and 27
    * - ``binning_queue`` (order, order_row8)
      - pmd_binning
      - every beat leaves only once it is due and in the order in which beats become due: block
@@ -240,7 +254,7 @@ of one job side by side.
        with the epoch and binned bit of its view, so exactly one beat leaves for every block
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 8 and 21
+     - 7 and 22
    * - ``binning_queue`` (members, members_row8)
      - pmd_binning
      - the members that a block takes are exactly its frame positions inside the row and before
@@ -249,14 +263,14 @@ of one job side by side.
        the view falls into exactly one block
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 11 and 31
+     - 7 and 25
    * - ``binning_queue`` (flight, flight_row8)
      - pmd_binning
      - the harness's in-flight count of each epoch is never negative and, when a view's last
        beat leaves, equals the pixels of that epoch taken since the view's last pixel
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 26 and 77
+     - 28 and 71
    * - ``binning_queue`` (latency, latency_row8)
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
@@ -264,7 +278,15 @@ of one job side by side.
        due, 23 at ROW_MAX 4 and 31 at ROW_MAX 8
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 8 and 23
+     - 10 and 21
+   * - ``binning_queue`` (order_free, members_free)
+     - pmd_binning
+     - the properties of ``binning_queue`` (order) and (members), with the data words, the
+       sequence number and every field of an input pixel that no stream rule sets free in every
+       cycle, except that the pixel is one unbinned member
+     - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3
+     - smtbmc (bitwuzla), induction depth 2, unbounded
+     - 8 and 14
    * - ``binning_queue`` (cover)
      - pmd_binning
      - the last block of the worked example of the specification (W = 3, PPV = 7) leaves with
@@ -272,16 +294,25 @@ of one job side by side.
        due at once (four places and two flush blocks)
      - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
-     - 114
-   * - ``binning_pair`` (order, cover), in ``formal/binning/long`` and outside CI
+     - 98
+   * - pair of the neighbour and binning units, by composition
      - pmd_neighbour and pmd_binning, the neighbour's output feeding the binning unit
+     - blocks and pixels leave the pair in the order of ``binning_queue`` (order), with the
+       members of ``binning_queue`` (members), for views of every length up to PIXELS_MAX, so
+       exactly one beat leaves for every block
+     - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3 at the binning unit's output
+     - ``neighbour`` (order, output) and ``binning_queue`` (order_free, members_free), unbounded
+     - in their rows
+   * - ``binning_pair`` (order, cover), in ``formal/binning/long`` and outside CI
+     - pmd_neighbour and pmd_binning in one model, the neighbour's output feeding the binning
+       unit
      - beats leave the pair view by view in input order, each view's beats with consecutive
        indices from 0, the view's epoch and binned bit, a binned view's row ends at C = BW - 1
        and its last bit on block BW x BH - 1, so every block leaves exactly once; the cover
        task reaches a binned view of four blocks that leaves completely
      - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3
      - smtbmc (bitwuzla), bounded, depth 14; cover (yices), depth 24
-     - 226 and 187
+     - 141 and 235
    * - ``binning`` (cover)
      - as above
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
@@ -290,14 +321,14 @@ of one job side by side.
        to leave
      - as above
      - smtbmc cover, depth 30
-     - 6
+     - 5
    * - ``binning_owed``, ``binning_owed_row8``
      - pmd_binning
      - while a binned view whose last pixel has entered still has its last beat inside the unit,
        the harness's in-flight count of the view's epoch is not zero
      - as ``binning`` (wait)
      - smtbmc, induction depth 4, unbounded
-     - 100 and 150
+     - 84 and 116
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -317,7 +348,7 @@ of one job side by side.
        after due
      - as above
      - smtbmc cover, depth 20
-     - 76
+     - 6
    * - ``ingress``, ``loader``, ``view_seq`` (cover tasks)
      - as above
      - every checked case is reachable (views with pads and cuts, four bursts outstanding, a
@@ -336,14 +367,15 @@ because their 471 s of one core would lengthen CI on two cores, and the mutant r
 support (M52) is resolved by its own miter in CI. Most of the time of a ``table_copy`` task goes to the model build of the miter, not
 to the proof.
 
-The ``binning``, ``binning_queue`` and ``binning_owed`` tasks were added later. They were timed
-again after the last pixel of a view that owes blocks moved to the view's last block, each by
-its own target (``make formal-binning_queue.order`` and so on), three at a time and beside other
-jobs of the machine. The times in the table are the wall time of each target. The nine
-``binning_queue`` tasks took 318 s in all. ``binning_owed_row8`` runs in ``make formal-long``,
-because its time would lengthen CI.
+The ``binning``, ``binning_queue`` and ``binning_owed`` tasks were added later.
+``binning_owed_row8`` runs in ``make formal-long``, because its time would lengthen CI.
 
-The ``neighbour_release`` tasks were timed one at a time with one simulation beside them.
+The neighbour and binning jobs were timed again after their harnesses began to take the input
+stream and its rules from one include (``formal/neighbour/pmd_pixel_env.svh``, and
+``formal/binning/pmd_binning_env.svh`` for the two harnesses of the binning unit alone). Each ran
+by its own target, two at a time beside other jobs of the machine, and each gave the result it
+gave before. Their rows give the wall seconds of those runs, and ``neighbour`` (output),
+``binning_queue`` (order_free, members_free) and ``neighbour_release_proof`` were first run then.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -355,6 +387,41 @@ the cycles each still needs, which drops by at least one in every cycle: an outp
 up the stall allowance, an output handshake moves every pixel behind it up one place, and a
 cycle without an output pixel always issues, writes or lands a step. The proof then needs only
 that the potential fits within the bound when the wait starts or the pixel becomes due.
+
+The ``neighbour_release_proof`` job proves the release deadline without a bound. It reads the
+harness of the other neighbour tasks with every check enabled, and its script turns every
+assertion but the deadline into an assumption (``chformal -assert2assume``). The ``reads``,
+``order`` and ``progress`` tasks prove each of those checks at the same size and under the same
+environment, so they hold in every reachable state and the assumptions remove no trace that the
+environment allows. Given the place and rank of the watched pixel and its potential, pdr finds
+the missing tie between the ready cycles counted and the place of the held pixel. Without them,
+pdr had run for 20 minutes at ROW_MAX 4 without an answer, and at ROW_MAX 2 (PIXELS_MAX 128) it
+had proved 105 of the harness's 112 checks after 8 minutes, neither the deadline nor the rank
+checks among them, when it was stopped. CI keeps the bounded check at depth 24, because the proof takes about
+180 CPU seconds.
+
+The pair of the neighbour unit and the binning unit is proved by composition, because the two
+units in one model are out of reach of induction and a bounded check stops near depth 14. The
+steps are these:
+
+* ``neighbour`` (order) and (output) prove that the i-th pixel out of the neighbour unit carries
+  the index, row end, view first and last bits, epoch, flags, starved bits, row length and wide
+  bit of the i-th pixel in, that a stalled output pixel is held with all its fields, and that
+  every output pixel is one unbinned member. The output task allows output stalls of any length
+  (STALL_MAX 16 against a four-bit run counter), because in the pair the binning unit's ready
+  sets them.
+* ``binning_queue`` (order_free) and (members_free) prove the binning unit's order and members at
+  the same size for every input stream that the binning harness draws, with the fields that no
+  stream rule sets (data words, sequence number, flux, air reference, drift clear, correct bit,
+  starved bits and bad bit) free in every cycle.
+* The stream that the binning unit sees in the pair is therefore one that its harness allows. It
+  is the pair's input stream, with the same view shapes, held until its handshake, and the
+  fields that the harness leaves free may hold any value. The pair's rule on the modes, which
+  holds them while any view is inside the pair, implies the binning harness's rule, and both
+  hold reset in the first cycle only.
+
+The last step is reasoning over the four proofs, not a proof in one model. ``binning_pair`` keeps
+the check in one model, bounded at depth 14.
 
 The ``binning`` harness of the wait and cover tasks follows one view, chosen freely at its
 first pixel, from its input to its last beat. It counts the views that entered before it and have
@@ -451,15 +518,18 @@ the specification places on the environment or that the register file enforces.
   handshake of pixel p + ROW_PIXELS + 1 or of its view's last pixel, whichever comes first, and
   any other pixel at its own handshake. The release check counts the cycles with the output
   ready after that handshake and after the latest output handshake, as ``release_deadline``
-  counts them.
+  counts them. The ``output`` task leaves the output stalls free.
+* The neighbour, binning, binning_queue and binning_pair harnesses take the stream rules above
+  and below from one include, ``formal/neighbour/pmd_pixel_env.svh``.
 * The ``binning`` and ``binning_queue`` proofs hold reset only in the first cycle and draw every
   view's ROW_PIXELS (1 to ROW_MAX), epoch and wide bit with its first pixel, and its length (1 to
   PIXELS_MAX) with its last. Row ends follow from ROW_PIXELS and are set on the view's last pixel, and a wide
   view's row ends are free. The BINNING bit of an epoch holds while a view of that epoch is open
   or waits at the input and while the harness's in-flight count of the epoch is not zero, and is
-  free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. The
-  input holds a pixel until the handshake, and the output may be stalled for at most R = 3
-  cycles in a row.
+  free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. In
+  the ``order_free`` and ``members_free`` tasks every field that no stream rule sets is free
+  instead, but for the member count (1) and the binned bit (0). The input holds a pixel until
+  the handshake, and the output may be stalled for at most R = 3 cycles in a row.
 * The ``binning_pair`` check drives the neighbour unit as the neighbour proofs do, with free
   parameters, selects, table writes, flags, starved bits and counts. The neighbour's output
   feeds the binning unit directly, and the binning unit's output may be stalled for at most
@@ -495,13 +565,12 @@ Limits
   structure, not fitted to reached cases, and their formulas in ROW_MAX and R are proved at
   ROW_MAX 4 with R = 3 and R = 7 only.
 * The release delay and gap of the neighbour unit (9 and 6 cycles with the output ready) are
-  checked to 24 cycles from reset only, in which at most 23 pixels can enter. The cover
-  task reaches the delay at step 11 and the gap at step 15. The check is not a proof. Induction
-  at depth 2 over the harness's invariants fails, because none of them ties the ready cycles
-  counted since the release to the place of the held pixel, and pdr ran for 20 minutes on the
-  shared machine without an answer. The harness stalls the output for at most 3 cycles in a row,
-  so longer stalls are left to the simulation assertion ``release_deadline``, which checks the
-  same rule in every run.
+  proved at ROW_MAX 4 with R = 3 only, and only in ``make formal-long``. CI checks them to 24
+  cycles from reset, in which at most 23 pixels can enter, and its cover task reaches the delay
+  at step 11 and the gap at step 15. The proof holds only while the ``reads``, ``order`` and
+  ``progress`` tasks pass on the same text, because it assumes their checks. The harness stalls
+  the output for at most 3 cycles in a row, so longer stalls are left to the simulation
+  assertion ``release_deadline``, which checks the same rule in every run.
 * The assertions ``input_wait_bounded_stalls`` and ``latency_after_due`` of pmd_neighbour check
   the same bounds in simulation with R taken as the longest output stall seen so far. A proof at
   one R covers that check only while the longest stall seen is R, so the check is proved for
@@ -565,14 +634,16 @@ Limits
   read the wrong bits, and a build with ``PMD_MACROS`` is not covered.
 * The latency bound of ``binning_queue`` was not tried lower. Its cover task reaches a beat that
   leaves 15 cycles after it is due, against the 23 proved at ROW_MAX 4.
-* The pair of the neighbour unit and the binning unit is checked to a depth of 14 cycles from
-  reset only (``binning_pair``, in ``make formal-long``), which holds a few short views and the
-  binned view of four blocks that its cover task reaches at step 13. A depth of 16 had not
-  finished after 9 minutes on bitwuzla (stuck at step 14) or 6 minutes on yices (at step 12).
-  Its members, in-flight count and latency are not checked. Its harness holds the modes of both
-  epochs while any view is open or still has beats inside the pair, and lets at most seven views
-  be inside at once, both narrower than the specification. No unbounded proof ties the input
-  rules of the binning harnesses to the neighbour unit's output.
+* The pair of the neighbour unit and the binning unit is proved by composition only, at ROW_MAX 4
+  and PIXELS_MAX 256 with the binning unit's output stalled for at most 3 cycles in a row. Its
+  in-flight count and latency are proved for the binning unit alone, at ROW_MAX 4 and 8 with
+  PIXELS_MAX 8 and 16. Its check in one model (``binning_pair``, in ``make formal-long``) is
+  bounded at a depth of 14 cycles from reset, which holds a few short views and the binned view
+  of four blocks that its cover task reaches at step 13. A depth of 16 had not finished after 9
+  minutes on bitwuzla (stuck at step 14) or 6 minutes on yices (at step 12), and abc bmc3 had
+  reached step 12 after 206 s when it was stopped. That harness holds the modes of both epochs while any view is open or
+  still has beats inside the pair, and lets at most seven views be inside at once, both narrower
+  than the specification.
 * The block flags (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count
   and the sums of the binning unit are not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
@@ -582,7 +653,9 @@ Limits
   ``block_row_end``, ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``,
   ``last_block_index``, ``block_members_exact``, ``block_members_entered``,
   ``flight_not_negative``, ``flight_at_view_end``, ``latency_after_due`` and
-  ``input_wait_bounded``. The members twin compares the number of pixels that each block
+  ``input_wait_bounded``. The neighbour unit's properties have theirs there too:
+  ``output_is_arrival`` (order and the wide bit), ``output_held``, ``output_single_pixel`` and
+  ``release_deadline``. The members twin compares the number of pixels that each block
   absorbs, as the harness does, not which positions the unit summed. The latency twin takes R
   as the longest output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with
   R = 3.
