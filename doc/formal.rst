@@ -245,7 +245,7 @@ of one job side by side.
        handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - abc pdr, unbounded
-     - 5 and 27
+     - 4 and 13
    * - ``binning_queue`` (order, order_row8)
      - pmd_binning
      - every beat leaves only once it is due and in the order in which beats become due: block
@@ -254,7 +254,7 @@ of one job side by side.
        with the epoch and binned bit of its view, so exactly one beat leaves for every block
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 7 and 22
+     - 6 and 11
    * - ``binning_queue`` (members, members_row8)
      - pmd_binning
      - the members that a block takes are exactly its frame positions inside the row and before
@@ -263,14 +263,14 @@ of one job side by side.
        the view falls into exactly one block
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 7 and 25
+     - 6 and 17
    * - ``binning_queue`` (flight, flight_row8)
      - pmd_binning
      - the harness's in-flight count of each epoch is never negative and, when a view's last
        beat leaves, equals the pixels of that epoch taken since the view's last pixel
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 28 and 71
+     - 17 and 50
    * - ``binning_queue`` (latency, latency_row8)
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
@@ -278,15 +278,16 @@ of one job side by side.
        due, 23 at ROW_MAX 4 and 31 at ROW_MAX 8
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 10 and 21
+     - 7 and 13
    * - ``binning_queue`` (order_free, members_free)
      - pmd_binning
      - the properties of ``binning_queue`` (order) and (members), with the data words, the
-       sequence number and every field of an input pixel that no stream rule sets free in every
-       cycle, except that the pixel is one unbinned member
+       sequence number, every field of an input pixel that no stream rule sets and the
+       parameters but the BINNING bit free in every cycle, except that the pixel is one unbinned
+       member
      - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 8 and 14
+     - 6 and 10
    * - ``binning_queue`` (cover)
      - pmd_binning
      - the last block of the worked example of the specification (W = 3, PPV = 7) leaves with
@@ -294,7 +295,7 @@ of one job side by side.
        due at once (four places and two flush blocks)
      - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
-     - 98
+     - 74
    * - pair of the neighbour and binning units, by composition
      - pmd_neighbour and pmd_binning, the neighbour's output feeding the binning unit
      - blocks and pixels leave the pair in the order of ``binning_queue`` (order), with the
@@ -328,7 +329,7 @@ of one job side by side.
        the harness's in-flight count of the view's epoch is not zero
      - as ``binning`` (wait)
      - smtbmc, induction depth 4, unbounded
-     - 84 and 116
+     - 75 and 115
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -374,7 +375,8 @@ The neighbour and binning jobs were timed again after their harnesses began to t
 stream and its rules from one include (``formal/neighbour/pmd_pixel_env.svh``, and
 ``formal/binning/pmd_binning_env.svh`` for the two harnesses of the binning unit alone). Each ran
 by its own target, two at a time beside other jobs of the machine, and each gave the result it
-gave before. Their rows give the wall seconds of those runs, and ``neighbour`` (output),
+gave before. The binning unit's jobs were run once more after the parameters became free in the
+``order_free`` and ``members_free`` tasks, and their rows give that run. Their rows give the wall seconds of those runs, and ``neighbour`` (output),
 ``binning_queue`` (order_free, members_free) and ``neighbour_release_proof`` were first run then.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
@@ -413,7 +415,8 @@ steps are these:
 * ``binning_queue`` (order_free) and (members_free) prove the binning unit's order and members at
   the same size for every input stream that the binning harness draws, with the fields that no
   stream rule sets (data words, sequence number, flux, air reference, drift clear, correct bit,
-  starved bits and bad bit) free in every cycle.
+  starved bits and bad bit) and the parameters but the BINNING bit (DRIFT.LEFT and DRIFT.RIGHT
+  among them) free in every cycle.
 * The stream that the binning unit sees in the pair is therefore one that its harness allows. It
   is the pair's input stream, with the same view shapes, held until its handshake, and the
   fields that the harness leaves free may hold any value. The pair's rule on the modes, which
@@ -527,8 +530,9 @@ the specification places on the environment or that the register file enforces.
   view's row ends are free. The BINNING bit of an epoch holds while a view of that epoch is open
   or waits at the input and while the harness's in-flight count of the epoch is not zero, and is
   free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. In
-  the ``order_free`` and ``members_free`` tasks every field that no stream rule sets is free
-  instead, but for the member count (1) and the binned bit (0). The input holds a pixel until
+  the ``order_free`` and ``members_free`` tasks every field that no stream rule sets and every
+  parameter but the BINNING bit are free instead, but for the member count (1) and the binned
+  bit (0). The input holds a pixel until
   the handshake, and the output may be stalled for at most R = 3 cycles in a row.
 * The ``binning_pair`` check drives the neighbour unit as the neighbour proofs do, with free
   parameters, selects, table writes, flags, starved bits and counts. The neighbour's output

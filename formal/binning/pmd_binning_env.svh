@@ -1,13 +1,13 @@
 // The including module has the free inputs of pmd_binning_queue_formal and declares CFG,
-// STALL_MAX, ROW_MAX, COLUMN_W, WIDTH_W, RUN_W and FLIGHT_W, and the function free_pixel that
-// gives the fields of an input pixel that no stream rule sets, before it includes this file.
+// STALL_MAX, ROW_MAX, COLUMN_W, WIDTH_W, RUN_W and FLIGHT_W, and the functions free_pixel and
+// free_params that give the fields of an input pixel and of the parameters that no rule sets,
+// before it includes this file.
 
   // PARAMETERS
-  // The unit reads only the binning bit of each epoch.
   pmd_params_t [1:0] params;
 
   always_comb begin
-    params = '0;
+    params = free_params();
     for (int unsigned e = 0; e < 2; e++) begin
       params[e].modes[MODE_BINNING] = binning_i[e];
     end

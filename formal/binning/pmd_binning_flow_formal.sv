@@ -44,8 +44,13 @@ module pmd_binning_flow_formal
   localparam int unsigned AGE_W = 7;
   localparam int unsigned RUN_W = 4;
 
-  // Data words stay 0, because no property below reads them.
+  // Data words and the parameters but the binning bit stay 0, because no property below reads
+  // them.
   function automatic window_pixel_t free_pixel();
+    return '0;
+  endfunction
+
+  function automatic pmd_params_t [1:0] free_params();
     return '0;
   endfunction
 

@@ -26,7 +26,8 @@ module pmd_binning_queue_formal
     input logic [1:0]                 binning_i,        // MODES.BINNING of each epoch
     input logic                       watch_beat_i,
     input logic [pixel_width(CFG):0]  watch_offset_i,
-    input logic [DATA_W-1:0]          in_data_i  // data, sequence number and unused fields
+    input logic [DATA_W-1:0]          in_data_i,  // data, sequence number and unused fields
+    input pmd_params_t [1:0]          params_free_i
 );
 
   // SIZES AND PAYLOADS
@@ -51,11 +52,15 @@ module pmd_binning_queue_formal
   // starved bits and then entered.
   localparam int unsigned ENTERED_LSB = BINS + 2;
 
-  // With FREE_DATA the data words, the sequence number and the fields that the neighbour unit
-  // sets are free in every cycle, so the proof holds whatever the unit before sends in them.
-  // Otherwise they stay 0.
+  // With FREE_DATA the data words, the sequence number, the fields that the neighbour unit sets
+  // and the parameters but the binning bit are free in every cycle, so the proof holds whatever
+  // the unit before sends and the register file holds. Otherwise they stay 0.
   function automatic window_pixel_t free_pixel();
     return FREE_DATA ? window_pixel_t'(in_data_i) : '0;
+  endfunction
+
+  function automatic pmd_params_t [1:0] free_params();
+    return FREE_DATA ? params_free_i : '0;
   endfunction
 
   `include "pmd_binning_env.svh"
