@@ -214,12 +214,19 @@ of one job side by side.
      - as ``neighbour``, R = 3
      - abc bmc3, bounded, depth 24
      - 50
-   * - ``neighbour_release_proof``, in ``formal/neighbour/long`` and outside CI
+   * - ``neighbour_release_proof`` (prove), in ``formal/neighbour/long`` and outside CI
      - pmd_neighbour
      - as ``neighbour_release`` (release), with every other check of the harness assumed
      - as ``neighbour``, R = 3
      - abc pdr, unbounded
-     - 231 (182 CPU seconds)
+     - 207 (204 CPU seconds)
+   * - ``neighbour_release_proof`` (cover)
+     - pmd_neighbour
+     - as ``neighbour_release`` (release_cover), under the same assumptions, so that they are
+       seen to leave both bounds reachable
+     - as above
+     - smtbmc cover, depth 30
+     - 19
    * - ``neighbour_release`` (release_cover)
      - pmd_neighbour
      - a pixel leaves exactly 9 ready cycles after it was due, and one leaves past its 9 cycles
@@ -395,12 +402,13 @@ harness of the other neighbour tasks with every check enabled, and its script tu
 assertion but the deadline into an assumption (``chformal -assert2assume``). The ``reads``,
 ``order`` and ``progress`` tasks prove each of those checks at the same size and under the same
 environment, so they hold in every reachable state and the assumptions remove no trace that the
-environment allows. Given the place and rank of the watched pixel and its potential, pdr finds
+environment allows. The job's cover task reaches the 9-cycle delay at step 11 and the 6-cycle
+gap at step 15 under the same assumptions, as the plain cover task does. Given the place and rank of the watched pixel and its potential, pdr finds
 the missing tie between the ready cycles counted and the place of the held pixel. Without them,
 pdr had run for 20 minutes at ROW_MAX 4 without an answer, and at ROW_MAX 2 (PIXELS_MAX 128) it
 had proved 105 of the harness's 112 checks after 8 minutes, neither the deadline nor the rank
-checks among them, when it was stopped. CI keeps the bounded check at depth 24, because the proof takes about
-180 CPU seconds.
+checks among them, when it was stopped. CI keeps the bounded check at depth 24, because the proof took 182 and 204
+CPU seconds in two runs.
 
 The pair of the neighbour unit and the binning unit is proved by composition, because the two
 units in one model are out of reach of induction and a bounded check stops near depth 14. The
