@@ -381,10 +381,11 @@ The ``binning``, ``binning_queue`` and ``binning_owed`` tasks were added later.
 The neighbour and binning jobs were timed again after their harnesses began to take the input
 stream and its rules from one include (``formal/neighbour/pmd_pixel_env.svh``, and
 ``formal/binning/pmd_binning_env.svh`` for the two harnesses of the binning unit alone). Each ran
-by its own target, two at a time beside other jobs of the machine, and each gave the result it
-gave before. The binning unit's jobs were run once more after the parameters became free in the
-``order_free`` and ``members_free`` tasks, and their rows give that run. Their rows give the wall seconds of those runs, and ``neighbour`` (output),
-``binning_queue`` (order_free, members_free) and ``neighbour_release_proof`` were first run then.
+by its own target, two at a time beside other jobs of the machine, and each gave the result it gave
+before. ``neighbour`` (output), ``binning_queue`` (order_free, members_free) and
+``neighbour_release_proof`` were first run then. The binning unit's jobs ran once more after the
+parameters became free in ``order_free`` and ``members_free``. The rows give the wall seconds of
+the last run of each job.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -398,17 +399,17 @@ cycle without an output pixel always issues, writes or lands a step. The proof t
 that the potential fits within the bound when the wait starts or the pixel becomes due.
 
 The ``neighbour_release_proof`` job proves the release deadline without a bound. It reads the
-harness of the other neighbour tasks with every check enabled, and its script turns every
-assertion but the deadline into an assumption (``chformal -assert2assume``). The ``reads``,
-``order`` and ``progress`` tasks prove each of those checks at the same size and under the same
-environment, so they hold in every reachable state and the assumptions remove no trace that the
-environment allows. The job's cover task reaches the 9-cycle delay at step 11 and the 6-cycle
-gap at step 15 under the same assumptions, as the plain cover task does. Given the place and rank of the watched pixel and its potential, pdr finds
-the missing tie between the ready cycles counted and the place of the held pixel. Without them,
-pdr had run for 20 minutes at ROW_MAX 4 without an answer, and at ROW_MAX 2 (PIXELS_MAX 128) it
-had proved 105 of the harness's 112 checks after 8 minutes, neither the deadline nor the rank
-checks among them, when it was stopped. CI keeps the bounded check at depth 24, because the proof took 182 and 204
-CPU seconds in two runs.
+harness of the other neighbour tasks with every check enabled, and its script turns every assertion
+but the deadline into an assumption (``chformal -assert2assume``). The ``reads``, ``order`` and
+``progress`` tasks prove each of those checks at the same size and under the same environment, so
+they hold in every reachable state and the assumptions remove no trace that the environment allows.
+The job's cover task reaches the 9-cycle delay at step 11 and the 6-cycle gap at step 15 under the
+same assumptions, as the plain cover task does. With the place and rank of the watched pixel and
+its potential given, pdr closes the proof, so no invariant on the ready cycles had to be written by
+hand. Without them, pdr had run for 20 minutes at ROW_MAX 4 without an answer, and at ROW_MAX 2
+(PIXELS_MAX 128) it had proved 105 of the harness's 112 checks after 8 minutes, neither the
+deadline nor the rank checks among them, when it was stopped. CI keeps the bounded check at depth
+24, because the proof took 182 and 204 CPU seconds in two runs.
 
 The pair of the neighbour unit and the binning unit is proved by composition, because the two
 units in one model are out of reach of induction and a bounded check stops near depth 14. The
@@ -650,12 +651,12 @@ Limits
   and PIXELS_MAX 256 with the binning unit's output stalled for at most 3 cycles in a row. Its
   in-flight count and latency are proved for the binning unit alone, at ROW_MAX 4 and 8 with
   PIXELS_MAX 8 and 16. Its check in one model (``binning_pair``, in ``make formal-long``) is
-  bounded at a depth of 14 cycles from reset, which holds a few short views and the binned view
-  of four blocks that its cover task reaches at step 13. A depth of 16 had not finished after 9
+  bounded at a depth of 14 cycles from reset, which holds a few short views and the binned view of
+  four blocks that its cover task reaches at step 13. A depth of 16 had not finished after 9
   minutes on bitwuzla (stuck at step 14) or 6 minutes on yices (at step 12), and abc bmc3 had
-  reached step 12 after 206 s when it was stopped. That harness holds the modes of both epochs while any view is open or
-  still has beats inside the pair, and lets at most seven views be inside at once, both narrower
-  than the specification.
+  reached step 12 after 206 s when it was stopped. That harness holds the modes of both epochs
+  while any view is open or still has beats inside the pair, and lets at most seven views be inside
+  at once, both narrower than the specification.
 * The block flags (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count
   and the sums of the binning unit are not part of the proofs.
 * The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
