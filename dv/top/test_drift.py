@@ -4,6 +4,7 @@ import os
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import calibration as cal
 from binning_stimulus import (MODE_BINNING, SUMMARY_FLUX_FAULT, SUMMARY_NEW_CALIBRATION,
@@ -466,6 +467,103 @@ async def test_mode_toggle_backpressure(dut):
     by_number = {result.number: result for result in results}
     assert any(by_number[number_b].offsets), "stimulus: view B copied zero offsets"
     assert_twins(tb, zip((number_a, number_c), twins), ppv // 2, "drift off and on")
+
+
+# FIRST PIXEL'S WAIT
+class HoldCount:
+    """Cycles and runs of cycles in which the log unit holds a view's first bin for its drift
+    start. It reads the internal hold signal, which no port shows."""
+
+    def __init__(self, tb):
+        self.hold = tb.dut.u_log_norm.hold
+        self.cycles = 0
+        self.runs = 0
+
+    async def run(self, clock):
+        held = False
+        while True:
+            await RisingEdge(clock)
+            now = bool(int(self.hold.value))
+            self.cycles += now
+            self.runs += now and not held
+            held = now
+
+
+async def alternate_rows(bench, rows, level):
+    """Views of bench.ppv pixels back to back, one a row width of rows. ROW_PIXELS is written
+    for the next view as soon as the header before it has been accepted."""
+    tb, scene = bench.tb, bench.scene
+    await bench.set_view(bench.ppv, rows[0])
+    headers = len(tb.header_cycles)
+    numbers = []
+    for index, row in enumerate(rows):
+        numbers.append(bench.view(scene.pixels(bench.ppv, row, (1, 2), level), row=row))
+        if index == 0:
+            continue
+        await wait_until(tb, lambda: len(tb.header_cycles) >= headers + index,
+                         f"header of view {numbers[index - 1]}")
+        await tb.write(ROW_PIXELS, row)
+        if len(tb.header_cycles) != headers + index:
+            raise TestbenchError(f"ROW_PIXELS of view {numbers[index]} written after its header")
+    bench.row = rows[-1]
+    return numbers
+
+
+@cocotb.test()
+async def test_first_pixel_wait(dut):
+    """Charge sharing and drift on, views of 64 pixels back to back in rows of 16 and of
+    ROW_MAX + 16 in turn, DRIFT.RIGHT of 2. Each wide view runs with ROW_WIDE, so without
+    charge sharing, behind a view whose last pixel is a reference pixel with charge sharing.
+    That pixel's last bin comes back from the corner product behind the wide view's
+    flux-reference slot, and the wide view's start waits for the bin and its update while the
+    first bin of the view is already at the offset-subtract stage. Two rounds, the first with
+    the output always ready and the second under backpressure.
+
+    The wait is counted on the log unit's internal hold signal. The count only shows that the
+    stimulus reached its aim, and every wide view must have waited."""
+    seed = 1025
+    ppv, narrow = 64, 16
+    config = build_config(dut)
+    wide = config.ROW_MAX + 16
+    rows = [narrow, wide] * 4
+    modes = MODE_DRIFT | MODE_CHARGE_SHARING
+    bench = await drift_bench(dut, seed, ppv=ppv, row=narrow, modes=modes, drift=(1, 2, 3),
+                              bad=set(), timeout=2000)
+    tb = bench.tb
+    count = HoldCount(tb)
+    cocotb.start_soon(count.run(dut.clk_i))
+
+    rounds = []
+    for level, backpressure in ((1.05, 0.0), (0.96, 0.3)):
+        tb.set_backpressure(backpressure, burst=6)
+        runs = count.runs
+        numbers = await alternate_rows(bench, rows, level)
+        await bench.snapshot()
+        rounds.append((numbers, count.runs - runs))
+    tb.set_backpressure(0)
+    await tb.finish()
+    results = bench.check()
+
+    # conditions at the ports
+    views = views_out(tb)
+    by_number = {result.number: result for result in results}
+    for numbers, _ in rounds:
+        marks = [bool(view_by_number(views, n).summary & SUMMARY_ROW_WIDE) for n in numbers]
+        assert marks == [row == wide for row in rows], f"ROW_WIDE of views {numbers}: {marks}"
+        for number, row in zip(numbers, rows):
+            last = by_number[number].units[-1]
+            if row == narrow:
+                assert last.values and None not in last.values and not last.saturated, \
+                    f"stimulus: the last pixel of view {number} does not update every bin"
+    assert any(by_number[rounds[1][0][0]].offsets), "stimulus: the second round copies 0"
+
+    # the aim, from the internal signal
+    behind = rows[1:].count(wide)
+    tb.log.info("first pixel's wait: %d cycles in %d runs, %s a round, %d wide views behind a "
+                "charge-sharing view a round", count.cycles, count.runs,
+                " and ".join(str(runs) for _, runs in rounds), behind)
+    for index, (_, runs) in enumerate(rounds):
+        assert runs >= behind, f"stimulus: {runs} waits in round {index + 1}, {behind} wanted"
 
 
 # TWO COMMITS BETWEEN TWO HEADERS

@@ -3,7 +3,7 @@
 DRIFT_TESTS := alone with_charge_sharing with_pileup with_binning all_modes back_to_back \
   air_reload_under_traffic mode_toggle_backpressure columns reference_pixels slow_drift \
   register_reads reset_under_traffic two_commits_between_headers clear_rules \
-  refused_writes_and_orphans
+  refused_writes_and_orphans first_pixel_wait
 $(foreach test,$(DRIFT_TESTS),$(eval $(call top_test,drift.$(test),default,test_drift,test_$(test),)))
 
 # Headers ended without their flux beat, which only a build below BINS 4 has
