@@ -354,8 +354,16 @@ A view's start goes in the cycle after its flux-reference slot unless an earlier
 Only a delayed start is still pending when the first bin reaches the offset-subtract stage, so
 every cycle of that hold counts as a wait. From reading the log unit, both delays need charge
 sharing in the pixel ahead: the start waits for a corner bin that re-enters behind the slot to
-leave the stage, or for the update of one that re-enters just ahead of it. The point is hit only
-by the binning soaks on their fixed seeds, and no drift test is aimed at it.
+leave the stage, or for the update of one that re-enters just ahead of it.
+
+``drift.first_pixel_wait`` is aimed at the point. It sends views of 64 pixels back to back with
+charge sharing and drift on, in rows of 16 and of ROW_MAX + 16 in turn, so that every ROW_WIDE
+view follows a charge-sharing view whose last pixel is a right reference pixel. Its first round
+runs with the output always ready and its second under backpressure. A coverage run of that test
+alone (``make coverage-run-drift.first_pixel_wait``) hit the point in 16 cycles, which are two
+cycles at each of the 8 ROW_WIDE views. Two cycles match a start that waits for the corner bin
+and then for its update. The test also counts the wait on the log unit's hold signal and fails
+when a round has fewer waits than ROW_WIDE views. The binning soaks hit the point too.
 
 A drift switch compares the DRIFT bit of the epoch of a view's first pixel, in the cycle it
 arrives at the log unit's input, with that of the view before. It counts as behind the view
@@ -390,8 +398,8 @@ binned view of odd height          ``binning.view_4000``, ``binning.view_ends`` 
                                    ``binning.view_shapes``
 member past the view               ``binning.view_shapes``, ``soak.binning`` and
                                    ``soak.binning.bins2``
-first pixel's drift wait           ``soak.binning``, ``soak.binning.bins2`` and
-                                   ``soak.binning.bins6``
+first pixel's drift wait           ``drift.first_pixel_wait``, ``soak.binning``,
+                                   ``soak.binning.bins2`` and ``soak.binning.bins6``
 drift update at DRIFT.SHIFT 15     ``drift.columns`` and ``soak.binning.bins2``
 drift update at DRIFT.SHIFT 0      ``drift.columns``, ``soak.binning.bins2`` and
                                    ``soak.binning.lanes16``
@@ -404,7 +412,8 @@ drift off behind the view before   ``drift.mode_toggle_backpressure``, ``soak.bi
 bad reference block left out       ``drift.all_modes`` and ``drift.with_binning``
 ================================== =============================================================
 
-The drift rows were read from the run folders of the short list on commit e27ee54.
+The drift rows were read from the run folders of the short list on commit e27ee54, and the row
+of the first pixel's wait also from the coverage run of ``drift.first_pixel_wait`` alone.
 
 Exclusions
 ----------
