@@ -544,7 +544,7 @@ async def test_first_pixel_wait(dut):
     await tb.finish()
     results = bench.check()
 
-    # conditions at the ports
+    # stimulus conditions
     views = views_out(tb)
     by_number = {result.number: result for result in results}
     for numbers, _ in rounds:
