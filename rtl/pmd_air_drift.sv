@@ -133,6 +133,10 @@ module pmd_air_drift
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_i |=> !start_ready_o)
   else $error("drift start ready while an update is unapplied");
 
+  a_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !update_valid_i |=> start_ready_o)
+  else $error("drift start refused with no update unapplied");
+
   a_sum_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apply_q |-> sum[DIFFERENCE_W-1] == sum[DIFFERENCE_W-2])
@@ -182,6 +186,24 @@ module pmd_air_drift
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      bound_due_q[1] |-> estimate >= low_due_q && estimate <= high_due_q)
     else $error("drift estimate of bin %0d left the range of its update", b);
+
+    // The rule's value, taken from the estimate and the inputs of the update.
+    logic signed [DRIFT_ESTIMATE_W-1:0] expected;
+    logic signed [DRIFT_ESTIMATE_W-1:0] expected_q;
+
+    assign expected = DRIFT_ESTIMATE_W'(DIFFERENCE_W'(estimate) +
+        ((DIFFERENCE_W'(scaled) - DIFFERENCE_W'(estimate)) >>> update_shift_i));
+
+    always_ff @(posedge clk_i) begin
+      if (update_valid_i && update_bin_i == BIN_W'(b)) begin
+        expected_q <= expected;
+      end
+    end
+
+    a_update_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     bound_due_q[1] |-> estimate == expected_q)
+    else $error("drift estimate of bin %0d is not the value of its update", b);
 
     a_update_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
