@@ -5,7 +5,8 @@ module pmd_log_norm_progress_formal
     parameter pmd_cfg_t    CFG       = PMD_CFG_DEFAULT,
     parameter int unsigned STALL_MAX = 3,
     parameter int unsigned CORRECT   = 0,  // 0 off, 1 on, 2 chosen view by view
-    parameter logic [2:0]  CHECKS    = 3'b111
+    parameter logic [2:0]  CHECKS    = 3'b111,
+    parameter bit          DRIFT     = 0   // free reference and clear bits, so drift updates
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,8 @@ module pmd_log_norm_progress_formal
     input logic        [pixel_width(CFG)+6+FLAG_W-1:0]     in_tag_i,  // all of the tag but seq
     input logic        [                FLUX_W-1:0]        in_flux_i,
     input logic                                            in_correct_i,
+    input logic                                            in_air_reference_i,
+    input logic                                            in_drift_clear_i,
     input logic        [              CFG.BINS-1:0]        in_starved_i,
     input logic        [              CFG.BINS-1:0][WINDOW_COUNT_W-1:0] in_count_i,
     input logic        [              CFG.BINS-1:0][DIFF_W-1:0] in_edge_diff_i,
@@ -48,6 +51,10 @@ module pmd_log_norm_progress_formal
     in_pixel.tag         = {in_seq, in_tag_i};
     in_pixel.flux        = in_flux_i;
     in_pixel.correct     = in_correct_i;
+    if (DRIFT) begin
+      in_pixel.air_reference = in_air_reference_i;
+      in_pixel.drift_clear   = in_drift_clear_i && in_pixel.tag.view_first;
+    end
     in_pixel.members     = MEMBER_W'(1);
     in_pixel.starved     = in_starved_i;
     in_pixel.count       = in_count_i;
