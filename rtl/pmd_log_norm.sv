@@ -707,6 +707,139 @@ module pmd_log_norm
                    start_valid && !start_ready |=> start_valid)
   else $error("drift start withdrawn before its handshake");
 
+  // DRIFT RULES
+  // Each pixel's rule is taken from its input fields when it is first offered, because its
+  // flux-reference slot may leave the log datapath before the handshake. Pixels reach the
+  // subtract stage in that order, and starts are handed over in the order of their marks.
+  localparam int unsigned RULE_DEPTH = 16;
+  localparam int unsigned RULE_W = $clog2(RULE_DEPTH);
+
+  typedef struct packed {
+    logic            eligible;
+    logic            correct;
+    logic [BINS-1:0] starved;
+  } drift_rule_t;
+
+  typedef struct packed {
+    logic              clear;
+    logic              copy;
+    logic [RULE_W-1:0] pixel;  // place of the marking pixel in the rule ring
+  } drift_mark_t;
+
+  logic                     in_waiting_q;
+  logic                     rule_offer;
+  logic                     rule_marks;
+  drift_rule_t              rule_in;
+  drift_rule_t              rule_q         [RULE_DEPTH];
+  drift_mark_t              mark_q         [RULE_DEPTH];
+  logic        [RULE_W-1:0] rule_in_q;
+  logic        [RULE_W-1:0] rule_out_q;
+  logic        [  RULE_W:0] rule_count_q;
+  logic        [RULE_W-1:0] mark_in_q;
+  logic        [RULE_W-1:0] mark_out_q;
+  logic        [  RULE_W:0] mark_count_q;
+  logic        [  BINS-1:0] rule_updated_q;
+  logic        [  BINS-1:0] rule_updated;
+  logic                     rule_finished;
+  logic                     rule_start;
+  drift_rule_t              rule_head;
+  drift_mark_t              mark_head;
+  logic        [       1:0] hold_run_q;
+
+  assign rule_offer = in_valid_i && !in_waiting_q;
+  assign rule_marks = in_data_i.tag.view_first &&
+      (in_data_i.drift_clear || params_i[in_data_i.tag.epoch].modes[MODE_DRIFT]);
+  assign rule_in.eligible = in_data_i.air_reference &&
+      params_i[in_data_i.tag.epoch].modes[MODE_DRIFT] && !in_data_i.tag.bad &&
+      !in_data_i.tag.flags[FLAG_PADDED] && !in_data_i.tag.flags[FLAG_SATURATED] &&
+      !(in_data_i.binned && in_data_i.members != MEMBERS_FULL);
+  assign rule_in.correct = in_data_i.correct;
+  assign rule_in.starved = in_data_i.starved;
+  assign rule_finished = advance && subtract_valid_q && subtract_last;
+  assign rule_start = start_valid && start_ready;
+  assign rule_head = rule_q[rule_out_q];
+  assign mark_head = mark_q[mark_out_q];
+  assign rule_updated = rule_updated_q | (update_valid ? BINS'(1) << subtract_bin_q : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_waiting_q   <= 1'b0;
+      rule_in_q      <= '0;
+      rule_out_q     <= '0;
+      rule_count_q   <= '0;
+      mark_in_q      <= '0;
+      mark_out_q     <= '0;
+      mark_count_q   <= '0;
+      rule_updated_q <= '0;
+      hold_run_q     <= '0;
+    end else begin
+      in_waiting_q <= in_valid_i && !in_ready_o;
+      hold_run_q   <= hold ? hold_run_q + 2'd1 : '0;
+      if (rule_offer) begin
+        rule_in_q <= rule_in_q + 1'b1;
+      end
+      if (rule_finished) begin
+        rule_out_q <= rule_out_q + 1'b1;
+      end
+      rule_count_q <= rule_count_q + (RULE_W + 1)'(rule_offer) - (RULE_W + 1)'(rule_finished);
+      if (rule_offer && rule_marks) begin
+        mark_in_q <= mark_in_q + 1'b1;
+      end
+      if (rule_start) begin
+        mark_out_q <= mark_out_q + 1'b1;
+      end
+      mark_count_q <= mark_count_q + (RULE_W + 1)'(rule_offer && rule_marks) -
+          (RULE_W + 1)'(rule_start);
+      rule_updated_q <= rule_finished ? '0 : rule_updated;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rule_offer) begin
+      rule_q[rule_in_q] <= rule_in;
+    end
+    if (rule_offer && rule_marks) begin
+      mark_q[mark_in_q] <= '{
+          clear: in_data_i.drift_clear,
+          copy: params_i[in_data_i.tag.epoch].modes[MODE_DRIFT],
+          pixel: rule_in_q
+      };
+    end
+  end
+
+  drift_rules_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rule_offer |-> 32'(rule_count_q) < RULE_DEPTH)
+  else $error("more pixels inside than the drift checks follow");
+
+  drift_update_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update_valid |-> rule_count_q != '0 && rule_head.eligible &&
+                   !rule_head.starved[subtract_bin_q] && !rule_updated_q[subtract_bin_q])
+  else $error("drift update of bin %0d of a pixel that the rule keeps out", subtract_bin_q);
+
+  drift_update_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rule_finished && !rule_head.correct
+                   |-> rule_updated == (rule_head.eligible ? ~rule_head.starved : '0))
+  else $error("drift updates of a pixel that the rule does not give");
+
+  drift_start_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rule_start |-> mark_count_q != '0 && start_clear_q == mark_head.clear &&
+                   start_copy_q == mark_head.copy && mark_head.pixel == rule_out_q)
+  else $error("drift start not that of the view's first pixel, or ahead of earlier updates");
+
+  drift_first_bin_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   advance && subtract_valid_q && subtract_first
+                   |-> mark_count_q == '0 || mark_head.pixel != rule_out_q)
+  else $error("first bin of a view left before its drift start");
+
+  drift_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> hold_run_q < 2'd2)
+  else $error("first bin of a view held for more than two cycles");
+
   // PROGRESS
   // A corrected pixel issues 2 * BINS + 2 slots around the return of up to BINS + 1 corner
   // products, and its last bin leaves eleven cycles after its last corner product is issued. The
