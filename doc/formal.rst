@@ -415,6 +415,146 @@ the reset inactive, because a reset loads only constants and no logic reads it o
 sweeping merges the logic that the two builds share, and the rest, the write decode of the RAM
 words, is left to pdr.
 
+Air-drift tracking
+------------------
+
+The drift rules are stated at three boundaries. The drift unit is proved against a model of the
+estimate, the log stage is checked against the reference and clear bits of its input pixels, and
+the view sequencer is proved against the commits that it makes. The rules that the drift unit's
+proof takes as its environment are checked at the log stage. The log stage's own environment is
+listed below, and only part of it is proved upstream. The reference and clear bits of every pixel
+are proved at the ingress by the ``ingress`` job (the ``dut.pix_data.air_reference`` and
+``dut.pix_data.drift_clear`` assertions of ``formal/ingress/pmd_ingress_formal.sv``). Times are
+the process seconds of each task, run one or two at a time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Boundary and harness
+     - Properties
+     - Size
+     - Engine, depth
+     - CPU (s)
+   * - ``air_drift`` (bins2, bins4)
+     - pmd_air_drift, ``formal/drift/pmd_air_drift_formal.sv``
+     - every estimate equals a model of the rule (d + (((v << 16) - d) >>> DRIFT.SHIFT) at each
+       update, 0 at a start that clears) from the second cycle after an update is handed over,
+       and keeps its old value in the cycle between, so an update retires within one cycle; the
+       rule's value always fits 43 bits; a start is ready exactly when no update is unapplied;
+       the offsets are 0 after a start that clears and copies, d >>> 16 of the model after a copy
+       otherwise, and change at no other time
+     - BINS 2 and 4, full widths
+     - smtbmc (bitwuzla), induction depth 3, unbounded
+     - 4 and 8
+   * - ``air_drift`` (cover)
+     - as above
+     - a copy of estimates that are not 0, a start taken after waiting, and an update with
+       DRIFT.SHIFT 0 and v below 0
+     - BINS 2
+     - smtbmc cover, depth 12
+     - 0
+   * - ``view_seq_drift`` (prove, cover)
+     - pmd_view_seq, ``formal/drift/pmd_view_seq_drift_formal.sv``
+     - an accepted header carries the drift clear exactly when a commit whose list loaded AIR took
+       effect after the header before it, up to and including its own edge; the cover task
+       reaches a clear from an earlier commit, one from a commit in the header's edge, and a
+       commit without AIR that does not clear
+     - GROUPS 4, PIXELS_MAX 256
+     - smtbmc (bitwuzla), induction depth 1, unbounded; cover (yices), depth 24
+     - 0 and 0
+   * - ``log_norm_drift`` (bmc_off, bmc_change)
+     - pmd_log_norm with pmd_log_unit and pmd_air_drift,
+       ``formal/front/pmd_log_norm_drift_formal.sv``
+     - the log stage keeps the drift unit's environment (no update beside a start, no bin updated
+       in two cycles in a row, a start held with its bits until taken); every start is marked by
+       a view's first pixel that clears or whose epoch has drift on, carries that pixel's clear
+       bit and drift mode, and is taken only after the last bin of every earlier pixel has left
+       the subtract stage; a view's first bin leaves only after its own start; a bin updates only
+       for a reference pixel whose epoch has MODES.DRIFT set, that is not bad, PADDED or
+       SATURATED, not a block short of a member, and whose bin is not starved, at most once a
+       bin and never before its view's start; without charge sharing every such bin updates;
+       the first bin of a view is held for at most two cycles in a row. bmc_off has charge
+       sharing off, bmc_change chooses it with each view's first pixel
+     - BINS 2, R = 3
+     - smtbmc (bitwuzla), bounded, depth 17
+     - 11 and 22
+   * - ``log_norm_drift`` (cover)
+     - as above, mode chosen view by view
+     - a first bin held for two cycles (step 16), a start that clears and copies (step 8), and a
+       reference pixel that updates after its view's start (step 10)
+     - BINS 2, R = 3
+     - smtbmc cover, depth 30
+     - 3
+   * - ``log_norm_drift_deep`` (bmc_off, bmc_change), in ``formal/front/long`` and outside CI
+     - as ``log_norm_drift``
+     - as ``log_norm_drift``
+     - BINS 2, R = 3
+     - smtbmc (bitwuzla), bounded, depth 22 and 20
+     - 103 and 128
+   * - ``log_norm_drift_progress`` (prove_off, prove_on, prove_change), in ``formal/front/long``
+       and outside CI
+     - the ``log_norm_progress`` harness with free reference and clear bits (``DRIFT=1``)
+     - the properties of ``log_norm_progress`` with drift updates and clears: an input wait of at
+       most 2R + 1 and a latency of at most 4R + 3 cycles and pixels in order with charge sharing
+       off and on, and an input wait of at most 3R + 2 cycles with the mode chosen with each
+       view's first pixel. The parameters, drift mode included, are free in every cycle.
+     - BINS 2, R = 3
+     - abc pdr, unbounded
+     - 94, 319 and 122
+
+Every property has a concurrent twin that every simulation checks. The drift unit's are
+``a_update_exact``, ``a_update_only``, ``a_clear``, ``a_copy``, ``a_offsets_held``,
+``a_ready_applied``, ``a_ready_idle`` and ``a_sum_fits``, and its environment is stated by
+``a_update_bin``, ``a_update_spacing``, ``a_update_start`` and ``a_start_stable``. The log stage's
+are ``drift_update_rule``, ``drift_update_all``, ``drift_start_marked``,
+``drift_first_bin_started`` and ``drift_wait_bounded``, which follow each pixel's rule from its
+first offer in a ring of 16 entries (``drift_rules_fit``). The view sequencer's are the five
+``a_drift_clear_*`` assertions, and the ingress's ``pixel_reference_column``,
+``pixel_drift_clear`` and ``drift_clear_first_only``.
+
+The drift environments are these:
+
+* Reset is held only in the first cycle.
+* At the drift unit, an update names a bin below BINS, never comes with a start, and never names
+  the bin of the update in the cycle before. A start that is not ready is held with its clear and
+  copy bits. Values and shifts are free. These rules are checked at the log stage, to the depth
+  of ``log_norm_drift``.
+* At the log stage, a pixel is held with all its fields until the handshake, and the output may be
+  stalled for at most R = 3 cycles in a row. The drift clear bit is set only on a view's first
+  pixel, as the ingress proof shows. A pixel of a view without binning has one member, and a
+  block has at most four, with neither BAD nor PADDED when it has a good member and exactly one
+  of them when it has none. The parameters of an epoch hold while a pixel of it waits at the
+  input or is inside the stage, and are free otherwise, so the drift mode, DRIFT.SHIFT and the
+  flux reference may change between any two views of different epochs and between views of one
+  epoch with nothing inside. Counts, differences, gains, flux, flags, reference bits and table
+  writes are free.
+* At the view sequencer every input is free, the table bits of the loader included. The clear
+  follows the AIR bit at the edge of each commit.
+
+The drift proofs have these limits:
+
+* The log stage's drift rules are checked to a bounded depth only: 17 cycles from reset in CI,
+  and 22 cycles with charge sharing off and 20 with the mode chosen view by view in
+  ``make formal-long``. The cover task first reaches the longest hold of a first bin at step 16,
+  so only a few pixels pass the subtract stage within these depths. An
+  unbounded proof was tried with abc pdr. On the properties of ``bmc_off`` it proved 5 of the 15
+  assertions in 18 minutes and was stopped, and on those of ``bmc_change`` it proved none in
+  9 minutes. No helper invariants were written for it.
+* The log stage is checked at BINS 2 only, and the drift unit is proved at BINS 2 and 4.
+* That every eligible bin updates is checked for pixels without charge sharing only. With charge
+  sharing, a bin whose corrected level t is 0 is starved by the data path, which the harness does
+  not follow, so only the rule in the other direction is checked there.
+* The harnesses do not check the value that an update hands over or the offset that a bin
+  subtracts. Those are checked in simulation against the model and ``DriftReference``.
+* The reference and clear bits pass from the ingress through the rate corrector and the
+  neighbour unit as payload, and the binning unit forms them again for blocks. No drift job
+  proves that passage or the block's reference bit. The binning unit's assertions
+  ``block_reference_column`` and ``block_drift_clear`` check it in simulation.
+* In CI, the ``log_norm_progress`` tasks run with the reference and clear bits at 0. They cover
+  copies, with the drift mode free in every cycle, but no update or clear. The tasks with
+  updates and clears run in ``make formal-long``, because each takes over 90 CPU seconds.
+
 Harness assumptions
 -------------------
 
