@@ -710,11 +710,12 @@ module pmd_log_norm
   // PROGRESS
   // A corrected pixel issues 2 * BINS + 2 slots around the return of up to BINS + 1 corner
   // products, and its last bin leaves eleven cycles after its last corner product is issued. The
-  // first bin of a view may wait two more cycles for its drift start.
+  // cycles in which a view's first bin is held for its drift start are left out of the latency,
+  // and the input may wait up to two cycles more behind them.
   pmd_progress_check #(
       .WAIT_BASE     (3 * BINS + 4),
       .WAIT_STALLS   (3),
-      .LATENCY_BASE  (13),
+      .LATENCY_BASE  (11),
       .LATENCY_STALLS(4)
   ) u_progress_check (
       .clk_i      (clk_i),
@@ -723,7 +724,7 @@ module pmd_log_norm
       .in_ready_i (in_ready_o),
       .out_valid_i(out_valid_o),
       .out_ready_i(out_ready_i),
-      .exempt_i   (1'b0)
+      .exempt_i   (hold)
   );
 
 `endif
