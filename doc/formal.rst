@@ -588,9 +588,10 @@ Every property has a concurrent twin that every simulation checks. The drift uni
 ``a_update_bin``, ``a_update_spacing``, ``a_update_start`` and ``a_start_stable``. The log stage's
 are ``drift_update_rule``, ``drift_update_all``, ``drift_start_marked``,
 ``drift_first_bin_started`` and ``drift_wait_bounded``, which follow each pixel's rule from its
-first offer in a ring of 16 entries (``drift_rules_fit``). The view sequencer's are the five
-``a_drift_clear_*`` assertions, and the ingress's ``pixel_reference_column``,
-``pixel_drift_clear`` and ``drift_clear_first_only``.
+first offer in a ring of 16 entries (``drift_rules_fit``). The view sequencer's is
+``a_drift_clear_of_header``, which follows the commits at ``ev_commit_o`` as the harness does.
+The ingress's are ``pixel_reference_column``, ``pixel_drift_clear`` and
+``drift_clear_first_only``.
 
 The drift environments are these:
 

@@ -375,26 +375,34 @@ module pmd_view_seq
       in_flight_q[shadow] != '0 && flight_next[shadow] == 0 && !pending_q
       ##1 held_q && !load_busy_i && !pending_q |-> load_start_o);
 
-  // The clear flag is taken by exactly the first header after an AIR commit, and a commit in
-  // the header's own edge counts for that header.
-  a_drift_clear_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_accept_i |=> !drift_clear_q);
+  // A header clears exactly when an AIR commit took effect since the header before it, its own
+  // edge included. The commits are taken from ev_commit_o, which shows them a cycle late, so each
+  // header is judged in the cycle after it.
+  logic clear_header_q;
+  logic clear_flag_q;
+  logic clear_air_q;
+  logic clear_seen_q;
+  logic clear_air_commit;
 
-  a_drift_clear_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      air_commit && !header_accept_i |=> drift_clear_q);
+  assign clear_air_commit = ev_commit_o && clear_air_q;
 
-  a_drift_clear_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(drift_clear_q) |-> $past(air_commit));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_header_q <= 1'b0;
+      clear_flag_q   <= 1'b0;
+      clear_air_q    <= 1'b0;
+      clear_seen_q   <= 1'b0;
+    end else begin
+      clear_header_q <= header_accept_i;
+      clear_flag_q   <= header_drift_clear_o;
+      clear_air_q    <= load_tables_i.air;
+      clear_seen_q   <= !clear_header_q && (clear_seen_q || clear_air_commit);
+    end
+  end
 
-  a_drift_clear_at_commit_header :
+  a_drift_clear_of_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      header_accept_i && air_commit |-> header_drift_clear_o);
-
-  a_drift_clear_needs_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      header_accept_i && header_drift_clear_o |-> drift_clear_q || air_commit);
+      clear_header_q |-> clear_flag_q == (clear_seen_q || clear_air_commit));
 
   // an epoch drains only at an output beat, never at a merge
   for (genvar e = 0; e < 2; e++) begin : g_drain
