@@ -50,26 +50,13 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-The figures below are older than binning. On the text with binning, the coverage run of the
-whole CI list named above gave 2,765 of 2,773 lines (99.7 %) and 1,282 of 1,289 branches
-(99.5 %) over ``rtl/``, and 232 of 232 lines and 109 of 109 branches of ``rtl/pmd_binning.sv``.
-The figure of the short list that CI measures is in the README.
-
-On the text with drift and its cover points (commit e27ee54), ``make -j3 coverage`` over the short
-list of 45 runs gave 3,047 of 3,055 lines (99.7 %) and 1,421 of 1,428 branches (99.5 %), with 45
-runs passed. Every line and branch of ``rtl/pmd_air_drift.sv`` (42 and 25) and of
-``rtl/pmd_binning.sv`` (359 and 181) was reached, and ``rtl/pmd_log_norm.sv`` had 177 of 178
-lines and 90 of 94 branches, missing only the charge-sharing clamp named under Missed lines. The
-missed lines were the same as on the text without the drift points. The run took 15.5 minutes
-with the five models built again, on 8 cores with a load average of about 15 at its end.
-
-Measured by ``make coverage`` over the 131 top-level test runs of the CI list, at the default build
-and the BINS 2, BINS 6, LANES 4 and LANES 16 builds, on the text with pile-up correction, with the
-loader assertion of Differences from the simulator still in its old form. 17 runs stopped early
-there, and the figures below count them up to their stop. The report of ``make coverage`` on the
-current text is in the README. ``make coverage COVERAGE_LIST=full`` has not been run again since
-the charge-sharing runs were added. Before them, the ten runs of the full list reached no line, branch or cover point
-that the CI list missed.
+The figures below were measured on commit 1c46f21 by ``make coverage`` over the short list of
+50 runs, as ``.ci/run`` runs it on eight cores (584 s side by side with the other CI targets).
+``make coverage COVERAGE_LIST=full`` on the same commit, over the 192 runs of the CI and full lists,
+gave the same figures (3,095 of 3,103 lines, 1,445 of 1,452 branches, 379 of 379 cover points) and
+the same missed lines, so the full list reaches nothing that the short list misses. It took 667 s
+with the models already built, beside the last proofs of ``make formal-long``, after a first run
+was stopped by mistake part way.
 
 .. list-table::
    :header-rows: 1
@@ -80,10 +67,20 @@ that the CI list missed.
      - %
      - branches hit
      - %
+   * - rtl/pmd_air_drift.sv
+     - 45/45
+     - 100.0
+     - 27/27
+     - 100.0
    * - rtl/pmd_badpix.sv
      - 49/49
      - 100.0
      - 23/23
+     - 100.0
+   * - rtl/pmd_binning.sv
+     - 359/359
+     - 100.0
+     - 181/181
      - 100.0
    * - rtl/pmd_cal_fetch.sv
      - 50/50
@@ -96,7 +93,7 @@ that the CI list missed.
      - 19/19
      - 100.0
    * - rtl/pmd_cal_loader.sv
-     - 284/284
+     - 288/288
      - 100.0
      - 84/84
      - 100.0
@@ -123,7 +120,7 @@ that the CI list missed.
    * - rtl/pmd_fifo.sv
      - 17/17
      - 100.0
-     - 16/16
+     - 26/26
      - 100.0
    * - rtl/pmd_horner_array.sv
      - 16/16
@@ -136,27 +133,27 @@ that the CI list missed.
      - 180/182
      - 98.9
    * - rtl/pmd_ingress.sv
-     - 185/185
+     - 193/193
      - 100.0
-     - 77/78
-     - 98.7
+     - 80/81
+     - 98.8
    * - rtl/pmd_log_norm.sv
-     - 135/136
-     - 99.3
-     - 68/69
-     - 98.6
+     - 211/212
+     - 99.5
+     - 110/114
+     - 96.5
    * - rtl/pmd_log_table.sv
-     - 292/292
+     - 298/298
      - 100.0
      - 0/0
      - 100.0
    * - rtl/pmd_log_unit.sv
-     - 63/63
+     - 66/66
      - 100.0
      - 21/21
      - 100.0
    * - rtl/pmd_neighbour.sv
-     - 304/304
+     - 315/315
      - 100.0
      - 126/126
      - 100.0
@@ -186,14 +183,14 @@ that the CI list missed.
      - 8/8
      - 100.0
    * - rtl/pmd_rate_corr.sv
-     - 196/196
+     - 199/199
      - 100.0
      - 99/99
      - 100.0
    * - rtl/pmd_regs.sv
-     - 198/198
+     - 222/222
      - 100.0
-     - 45/45
+     - 52/52
      - 100.0
    * - rtl/pmd_reset_sync.sv
      - 5/5
@@ -211,37 +208,29 @@ that the CI list missed.
      - 18/18
      - 100.0
    * - rtl/pmd_top.sv
-     - 38/44
-     - 86.4
-     - 20/20
+     - 88/94
+     - 93.6
+     - 53/53
      - 100.0
    * - rtl/pmd_view_seq.sv
-     - 59/59
+     - 83/83
      - 100.0
-     - 27/27
+     - 33/33
      - 100.0
    * - total
-     - 2,482/2,490
+     - 3,095/3,103
      - 99.7
-     - 1,136/1,140
-     - 99.6
-
-``make -j2 coverage``, with the five models already built, took 2,414 s (40 minutes) while a
-second ``make -j2 coverage`` ran beside it and other jobs loaded the machine (a load average of 15
-to 25 on 8 cores). The time of the CI list under ``.ci/run`` is in the README.
+     - 1,445/1,452
+     - 99.5
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. On the text with binning, a coverage run of the
-whole CI list (154 runs, before the short list was introduced) hit all 359, counting each lane
-and phase of every build. In that run ``soak.binning`` stopped early on a bound of the binning
-unit's own block-count check, which has been raised since (its ring now holds every view that
-the unit can hold), so that run was counted up to its stop. Only the 22 binning runs of
-``dv/top/tests_binning.mk`` hit the 24 binning points, and every one of them is in the short
-list. On the text with drift (commit e27ee54), ``make coverage`` over the short list hit all 379,
-the 20 air-drift points included.
+their meaning in ``dv/cover_points.txt``. On commit 1c46f21 the short list hit all 379, counting
+each lane and phase of every build, the 24 binning points and the 20 air-drift points included.
+Only the binning runs of ``dv/top/tests_binning.mk`` hit the binning points, and every one of them
+is in the short list.
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +428,9 @@ The lines and branches still missed by ``make coverage`` are listed in ``uncover
   below 6 * 2^23 at every supported build. No input reaches this line, and we keep the saturation
   because the specification requires it.
 * ingress: the idle counter at its ceiling, which takes 2^24 idle cycles.
-* log stage: the top clamp of the charge-sharing step (two lines, one branch). A corrected count
-  stays below 2^19 because the rate gain is below 8, so no top-level input reaches it. The unit
+* log stage: the top clamp of the charge-sharing step (one line, four branches, one of them the
+  choice between the block and pixel limits). A corrected count stays below 2^19 because the rate
+  gain is below 8, so no top-level input reaches it. The unit
   test ``unit.log_norm`` reaches it (``test_charge_sharing``), but the unit tests are not part of
   the figure.
 * top level: the body of ``select_of`` (six lines), a function that only the table ownership

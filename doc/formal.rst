@@ -23,6 +23,11 @@ Run times are the wall-clock seconds of each task in one ``make -j3 formal`` run
 eight-core machine, with other jobs beside it (load average 7 to 11). SymbiYosys runs the tasks
 of one job side by side.
 
+On commit 1c46f21, ``make formal`` (67 jobs) passed under ``.ci/run`` in 649 s on eight cores and
+2,110 s on two. Of the 14 jobs of ``make formal-long``, 12 were run to the end on that commit with
+the expected result, and ``rate_corr_change.prove`` and ``table_copy_wide.bins4`` were not (the
+README's known issues).
+
 .. list-table::
    :header-rows: 1
 

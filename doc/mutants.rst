@@ -124,6 +124,12 @@ drift off, so the register rows run ``drift.register_reads`` and the view sequen
 Results
 -------
 
+On commit 1c46f21, ``make mutants-full MUTANTS_JOBS=2`` ran every row of the table (70 rows) in
+one run in 1,269 seconds, side by side with the full regression, the full-list coverage and the
+layout: 65 killed, 4 proved equivalent, 1 waived (M30) and none survived, each with the outcome
+that the table below gives. ``make mutants`` in CI (the 30 rows of the first draw) gave 27
+killed, 2 proved and 1 waived under ``.ci/run`` on the same commit.
+
 ``make mutants MUTANTS_JOBS=3`` ran all 50 rows in 928 seconds with three runs at a time, on 8
 cores shared with other jobs (a one-minute load average of 9 to 10 when sampled), and gave each
 of them the outcome in the table below. The longest rows were M48 (345 seconds, until the

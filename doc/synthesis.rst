@@ -447,7 +447,8 @@ With air-drift tracking
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Air-drift tracking adds ``pmd_air_drift`` inside the log unit, with the estimates and offsets in
-flops, and no macro. Flat build of the RTL of commit 944e691, the text with drift:
+flops, and no macro. Flat build of the RTL of commit 1c46f21 (the same netlist as commits 944e691
+and 711d3b3):
 
 =================================== ==================== ========================
 Figure                              Value                Measured by
@@ -660,6 +661,10 @@ the netlist ran about 190 times slower. ``first_load_back_to_back`` ran about 56
 its 31 s in ``dv/run_costs.txt``. The all-modes test reads back the drift registers only with
 nothing in flight, and its views are predicted by the model alone (see the README), so the
 gate-level run holds the netlist to the model and not to the second reference of the drift tests.
+
+On commit 1c46f21, whose netlist is the same file, ``make xreset``, ``make equivalence`` and
+``make gatesim`` passed again (2 s, 51 s and 23 min 39 s for both gate-level tests side by side),
+beside the full regression, the full-list coverage, the mutants and the layout.
 
 Layout
 ------
@@ -1156,7 +1161,8 @@ column (x = 175 to 182 um, y = 36 to 44 um), where the router found more nets th
 cells there are the calibration loader's table write logic (``beat_data_q``,
 ``u_sink.map_mask_q``, ``u_sink.write_q`` and their selects), not the drift unit. After global
 route that run had +140.6 ps of WC setup and -0.4 ps of BC hold slack. ``PLACE_DENSITY`` is now
-0.80, and the same floorplan routed clean at the first try. From ``make pnr`` on commit 497029a:
+0.80, and the same floorplan routed clean at the first try. From ``make pnr`` on commit 497029a,
+and again on commit 1c46f21 with the same figures:
 
 =========================== ============= ============= ==============
 Figure                      After global  Sign-off      Measured by
