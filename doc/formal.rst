@@ -24,9 +24,9 @@ eight-core machine, with other jobs beside it (load average 7 to 11). SymbiYosys
 of one job side by side.
 
 On commit 1c46f21, ``make formal`` (67 jobs) passed under ``.ci/run`` in 649 s on eight cores and
-2,110 s on two. Of the 14 jobs of ``make formal-long``, 12 were run to the end on that commit with
-the expected result, and ``rate_corr_change.prove`` and ``table_copy_wide.bins4`` were not (the
-README's known issues).
+2,110 s on two. The 14 jobs of ``make formal-long`` all gave their expected result on that
+commit (the ``table_copy`` control task fails, as it must), ``rate_corr_change.prove`` in 971 s
+and ``table_copy_wide.bins4`` in 412 s of process time.
 
 .. list-table::
    :header-rows: 1
