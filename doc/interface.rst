@@ -141,6 +141,26 @@ view clears or copies. The ``throughput.drift`` and
 ``throughput.drift.all_modes`` runs check them at the default build, and
 ``throughput.drift.bins2`` and ``.bins6`` on those builds.
 
+With sinogram compression in effect, the compressor codes one code a cycle,
+MATERIALS + 1 cycles a pixel (4 at the default build), and F of the view is
+the larger of F above and MATERIALS + 1. The bounds above then hold with that
+F. At the default build and every swept build at three materials the front end
+or the lanes are slower than the compressor, so the figures are unchanged:
+``throughput.compress`` and ``throughput.compress.all_modes`` check 14 cycles
+a pixel at the default build, and ``throughput.compress.bins2`` and ``.bins6``
+the bounds on those builds. Only a build with many materials and few terms,
+such as MATERIALS 8 with BINS 2 at degree 1, is limited by the compressor.
+A compressed view emits up to two beats more than its pixels and trailer (a
+completed last beat and the view field), which the compressor sends while the
+packer holds the next pixels.
+
+The compressor adds one cycle of latency to every beat of a view without
+compression, its output register. With compression, the code of material m
+of a pixel enters the packer m + 3 cycles after the compressor takes the
+pixel's beat, and the flags code MATERIALS + 3 cycles after, with the output
+ready. A data beat is offered on ``m_axis`` from the cycle after the packer
+holds all of its bits.
+
 The count-rate corrector runs one schedule a mode. When a pixel's pile-up
 mode differs from that of the pixel before it, which happens only at the
 first pixel of a view after a commit that changed MODES.PILEUP, the pixel
@@ -332,7 +352,8 @@ A reset clears the following:
 
 * every register to its reset value, including CTRL.ENABLE, the staging
   parameters, IRQ_STATUS and every counter and statistic,
-* every pixel in flight, every open view and the record FIFO,
+* every pixel in flight, every open view and the record FIFO, and the
+  compressor's partial beat and codes,
 * the loader, its outstanding bursts and any held START request,
 * the commit state, both epoch records, the active epoch (back to 0) and
   STATUS.CALIBRATED,
@@ -495,18 +516,175 @@ flag bit    pixel flag      summary bit  view summary
 4           RANGE           4            NEW_CALIBRATION
 5           PADDED          5            PIXEL_FLAGS
 6           CLIPPED         6            ROW_WIDE
-7           zero            7            zero
+7           zero            7            COMPRESSED
 ==========  ==============  ===========  =============================
 
 NEW_CALIBRATION marks the first view whose header sampled a newly committed
 set. ROW_WIDE marks a view whose epoch has charge sharing or binning on but
 whose ROW_PIXELS is above ROW_MAX, so that the view ran with both off (see
 Run-time modes). PIXEL_FLAGS is set when some pixel beat of the view had a flag in the
-mask 0x5F (every flag but PADDED).
+mask 0x5F (every flag but PADDED). COMPRESSED marks a view sent as a
+compressed bitstream (see Sinogram compression), in which case the view's
+data beats take the place of its pixel beats.
 
 A pad pixel beat has every material 0 and flags exactly 0x20. No stage sets
 another flag on a pad, and a pad is never replaced, never a replacement
 candidate and never clipped.
+
+Sinogram compression
+~~~~~~~~~~~~~~~~~~~~
+
+With sinogram compression in effect, the pixel beats of a view are replaced
+by a lossless bitstream on the same port, so the slip ring carries fewer
+bits. Compression is in effect for every view whose epoch has MODES.COMPRESS
+set, whatever its other modes and its ROW_PIXELS. The trailer still follows
+as a plain beat. A view without compression is sent exactly as described
+above. The compressor sits between the packer and ``m_axis`` and reads
+neither PIXELS_PER_VIEW nor ROW_PIXELS. It takes the mode from the epoch of
+a view's first beat and keeps it for the view.
+
+The stream of a view is a sequence of bits, numbered from 0. Bit s is TDATA
+bit s mod W of data beat floor(s / W), where W is the TDATA width (56 at the
+default build), so every TDATA bit carries stream bits. Each code is placed
+at the next free stream bits, its bit 0 first. Every view starts on a beat
+boundary and can be decoded from its own beats alone.
+
+Each pixel gives MATERIALS material codes, in material order, and then one
+flags code. The values coded are those of the plain beat that the view would
+give without compression, so a pad is coded with its zero materials and
+flags 0x20.
+
+**Prediction.** Rows are those of the output geometry: a new row starts after
+each pixel at a row end (see Views), or after each block at the end of a
+block row with binning in effect, and the last row of a view may be short.
+Material m of a pixel x_m (signed 16 bits) is predicted by p_m:
+
+* the view's first pixel: p_m = 0,
+* the first pixel of any other row: p_m is x_m of the first pixel of the row
+  before,
+* any other pixel: p_m is x_m of the pixel before.
+
+**Mapping.** The residual e = (x_m - p_m) mod 2^16 is read as a signed 16-bit
+value and mapped to u = 2e for e >= 0 and u = -2e - 1 for e < 0, so u lies in
+0 to 65,535.
+
+**Rice code.** With the material's parameter k, q = u >> k. When q < QLIMIT
+(QLIMIT = 8), the code is q one bits, a zero bit, and then the k low bits of
+u, bit 0 first. Its length is q + 1 + k. Otherwise the code is an escape:
+QLIMIT one bits and then the 16 bits of u, bit 0 first, 24 bits in all. A
+material code is therefore 1 to 24 bits long.
+
+**Flags code.** A pixel whose flags are all zero gives a single zero bit.
+Otherwise the code is a one bit followed by flag bits 0 to 6, 8 bits in all.
+
+**Adaptation.** Each material has a running sum A, unsigned 20 bits, and its
+parameter k. At the first pixel of a view, A = 256 for every material, which
+gives k = 4. After each code of material m,
+
+.. code-block:: text
+
+   A = A + u - (A >> 4)
+
+and the next code of that material uses k = the position of the leading one
+of A >> 4, or 0 when A >> 4 is 0, limited to 15. The sum cannot overflow:
+A stays at or below max(256, 1,048,560), because A - (A >> 4) + 65,535 <=
+1,048,560 for every A <= 1,048,560, and the limit of 15 is never reached
+before A >> 4 is 2^15. The flags code has no parameter. The rule depends on
+the values alone, so the stream does not depend on timing.
+
+**View field.** The last data beat of a compressed view carries a 32-bit view
+field in TDATA[W-1:W-32]. Its low half, TDATA[W-17:W-32], is the view's
+output pixel count (the number of pixel beats that the view gives without
+compression) and its high half, TDATA[W-1:W-16], is the number of pixels in
+the view's first row. A decoder reads the field first and then knows where
+every row starts and where the codes end. Let B be the number of code bits of
+the view and r = B mod W:
+
+* When r > 0 and W - r >= 32, the field goes into the beat that holds the
+  last code, and the bits between the last code and the field are zero.
+* Otherwise (r = 0, or fewer than 32 bits free) the beat with the last code
+  is completed with zero bits, and one more beat carries the field with
+  zeros below it.
+
+A view therefore has ceil((B + 32) / W) data beats, and then its trailer. The
+trailer has its usual layout (see the beat table) with summary bit 7,
+COMPRESSED, set. A view without compression has COMPRESSED clear.
+
+**Bounds.** A pixel takes at most 24 * MATERIALS + 8 code bits. At the default
+build that is 80 bits, so a view of 4,096 pixels has at most
+ceil((4,096 * 80 + 32) / 56) = 5,852 data beats against its 4,096 plain pixel
+beats. At MATERIALS 8 (W = 136) a pixel takes at most 200 bits and a view of
+4,096 pixels at most 6,024 data beats. The bound is reached only when every
+material code is an escape, for instance with full-range random values.
+
+**Worked example.** Default build (W = 56), a view of three pixels with
+ROW_PIXELS 2, so pixels 0 and 1 form the first row and pixel 2 the second.
+
+===== ===== ==== ==== ==== === ==== == ======================== =====
+pixel code  x    p    e    u   A    k  bits, first bit at left  length
+===== ===== ==== ==== ==== === ==== == ======================== =====
+0     m0    100  0    100  200 256  4  111111110001001100000000 24
+0     m1    -20  0    -20  39  256  4  1101110                  7
+0     m2    5    0    5    10  256  4  00101                    5
+0     flags 0x00                       0                        1
+1     m0    104  100  4    8   440  4  00001                    5
+1     m1    -20  -20  0    0   279  4  00000                    5
+1     m2    3    5    -2   3   250  3  0110                     4
+1     flags 0x04                       10010000                 8
+2     m0    98   100  -2   3   421  4  01100                    5
+2     m1    -18  -20  2    4   262  4  00010                    5
+2     m2    5    5    0    0   238  3  0000                     4
+2     flags 0x00                       0                        1
+===== ===== ==== ==== ==== === ==== == ======================== =====
+
+The first code of material 0 is an escape (q = 200 >> 4 = 12). Pixel 2 starts
+a row and is predicted from pixel 0. The view has B = 74 code bits, so the
+second beat holds 18 code bits and 38 free bits, and the field
+{first row 2, pixels 3} = 0x00020003 goes into its top 32 bits. The view
+gives the data beats 0x4B020A3B00C8FF and 0x00020003000830, and then its
+trailer with summary bit 7 set.
+
+**Decoding.** Decoding the data beats of a view gives exactly the plain pixel
+beats that the view would give without compression, for every view the block
+emits: truncated, overlong, idle-closed, binned and ROW_WIDE views included.
+
+**Length registers.** At the handshake of each compressed view's trailer on
+``m_axis``, COMPRESS_VIEW takes the view number and COMPRESS_LENGTH takes B
+(see Compression status).
+
+Mode changes and order
+~~~~~~~~~~~~~~~~~~~~~~
+
+Views leave in order whatever their modes. The compressor takes a view's mode
+at the view's first beat from the packer, from the epoch that the view
+sampled at its header, so a commit never changes the mode of a view in
+flight. The first beat of a view is taken only after the trailer of the view
+before has been taken, so a view without compression never overtakes the
+compressed view before it, and back-to-back views may alternate modes under
+any backpressure.
+
+A reset clears the compressor with every other state. A partial beat and the
+codes that it holds are dropped with the rest of the stream, and the first
+view after the reset starts a new stream at its first beat.
+
+Statistics and the output
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics are taken from the plain beats at the compressor's input, so
+flag counts, minima and maxima, and the STAT snapshot are those of the plain
+stream whether or not the view is compressed, and STAT_SUMMARY bit 7 is
+always 0. The compressor takes a view's trailer at the edge after which the
+trailer is first offered on ``m_axis`` (TVALID and TLAST high), with the
+mode on or off. The STAT snapshot is taken at that edge. It therefore comes
+no later than the trailer's handshake, and a read whose first access cycle
+is the cycle in which the trailer is first offered returns the new values.
+
+PIXEL_COUNT counts the pixels sent. A pixel beat of a view without
+compression is counted at the edge after which it is first offered on
+``m_axis``. The pixels of a compressed view are counted together, by the
+view's output pixel count, at the edge after which its trailer is first
+offered. With no output stall each edge is one cycle ahead of the handshake
+of the same beat.
 
 Run-time modes
 --------------
@@ -514,13 +692,15 @@ Run-time modes
 The modes of the later work are enabled by the MODES staging parameter, so a
 mode changes only at a commit, between views. Every mode is off after reset,
 and with every mode off the block computes and emits exactly what it does
-without them. Four modes are built: charge-sharing compensation
+without them. Five modes are built: charge-sharing compensation
 (MODES.CHARGE_SHARING), which runs in the neighbour unit and the log unit,
 spectral pile-up correction (MODES.PILEUP), which runs in the count-rate
 corrector and reads the PILEUP table, 2x2 binning (MODES.BINNING), which
 runs in the neighbour unit and the log unit and changes the output geometry,
-and air-drift tracking (MODES.DRIFT), which runs in the log unit (see
-Air-drift tracking). Any combination of them may be on. Pile-up correction is in effect for
+air-drift tracking (MODES.DRIFT), which runs in the log unit (see
+Air-drift tracking), and sinogram compression (MODES.COMPRESS), which runs
+in the compressor after the packer (see Sinogram compression). Any
+combination of them may be on. Pile-up correction is in effect for
 every view whose epoch has PILEUP set. A commit that would enable a mode
 whose table copy in the new epoch is not loaded, or that changes the binning
 enable without loading AIR and MAP, is refused (see Tables that a mode
@@ -1203,7 +1383,7 @@ effect at its commit.
      - MODES
      - RW
      - 0
-     - CHARGE_SHARING [0], PILEUP [1], BINNING [2], DRIFT [3]
+     - CHARGE_SHARING [0], PILEUP [1], BINNING [2], DRIFT [3], COMPRESS [4]
    * - 0x05C
      - DRIFT
      - RW
@@ -1331,7 +1511,7 @@ Counters wrap at 2^32.
      - PIXEL_COUNT
      - RO
      - 0
-     - pixel beats sent on m_axis, pads included
+     - pixels sent on m_axis, pads included (see Statistics and the output)
    * - 0x300
      - STAT_VIEW
      - RO
@@ -1359,9 +1539,11 @@ Counters wrap at 2^32.
      - 0
      - maximum likewise, 0xFFFF8000 when that view had none
 
-The per-view accumulators run over the pixel beats sent on ``m_axis``. On each
-trailer handshake they are copied to the STAT registers, together with the
-trailer's view number, summary and count, and restarted.
+The per-view accumulators run over the plain pixel beats as the compressor
+takes them. When it takes a trailer, which is at the edge after which the
+trailer is first offered on ``m_axis``, they are copied to the STAT
+registers, together with the trailer's view number, plain summary and count,
+and restarted (see Statistics and the output).
 
 Drift status
 ~~~~~~~~~~~~
@@ -1393,6 +1575,36 @@ DRIFT_OFFSET holds the offsets copied by the last view that copied them
 update or clear. Each word changes at one edge, so every read returns one
 coherent value, the value held in the first cycle of its access phase. Reads
 of different bins may fall on either side of an update.
+
+Compression status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 13 49
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x3C0
+     - COMPRESS_VIEW
+     - RO
+     - 0
+     - view number of the last compressed view whose trailer was sent
+   * - 0x3C4
+     - COMPRESS_LENGTH
+     - RO
+     - 0
+     - B, the code bits of that view, without the zero bits and the view
+       field
+
+Both words change at the edge that ends the handshake of a compressed view's
+trailer on ``m_axis``, and a view without compression leaves them as they
+are. Each read returns the value held in the first cycle of its access
+phase, so it is coherent. A read of the two words may fall on either side of
+an update.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
@@ -1866,8 +2078,10 @@ Concurrent requests
      - START and the IRQ_STATUS bits act only when their byte is strobed. A
        write with PSTRB 0 to a writable register changes nothing and returns
        no error.
-   * - A trailer handshake while software reads the STAT registers.
-     - Every STAT register changes at the same handshake. Software that needs
+   * - A trailer taken by the compressor while software reads the STAT
+       registers.
+     - Every STAT register changes at the same edge, the one after which
+       the trailer is first offered on ``m_axis``. Software that needs
        the figures of one view reads STAT_VIEW before and after the others
        and repeats if it changed. Until the first trailer after reset, every
        STAT register reads its reset value of 0.
@@ -1878,6 +2092,22 @@ Concurrent requests
    * - PRDATA and PSLVERR in a cycle that completes no access (idle, setup
        phase or wait state).
      - Both are 0.
+   * - A commit that turns MODES.COMPRESS on or off while views of the old
+       epoch are still in flight, under output backpressure.
+     - Each view keeps the mode of the epoch it sampled at its header. Views
+       leave in order, and a plain view waits for the trailer of the
+       compressed view before it.
+   * - ROW_PIXELS or PIXELS_PER_VIEW written between a header and the view's
+       first output beat.
+     - The view's rows and pixel count are those sampled at its header. The
+       compressor takes the rows from the row ends that travel with each
+       pixel and counts the pixels itself.
+   * - A compressed view's trailer handshake while software reads
+       COMPRESS_VIEW and COMPRESS_LENGTH.
+     - Both change at the edge that ends the handshake. A read returns the
+       value of its first access cycle. Software that needs a matching pair
+       reads COMPRESS_VIEW before and after COMPRESS_LENGTH and repeats if it
+       changed.
 
 Commit protocol model
 ---------------------

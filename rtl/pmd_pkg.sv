@@ -75,13 +75,22 @@ package pmd_pkg;
   localparam int unsigned FLIGHT_DELTA_W = 3;  // in-flight change of a block, +1 to -3
   localparam int unsigned GAIN_W = 16;  // charge-sharing gain, signed Q1.15
   localparam int unsigned GAIN_FRACTION_W = 15;
-  localparam int unsigned MODE_W = 4;
+  localparam int unsigned MODE_W = 5;
   localparam int unsigned PILEUP_FRACTION_W = 23;  // spill fraction k, signed Q1.23
   localparam int unsigned DRIFT_COLUMNS_W = 4;  // DRIFT.LEFT and DRIFT.RIGHT, 0 to 15
   localparam int unsigned DRIFT_SHIFT_W = 4;  // DRIFT.SHIFT, 0 to 15
   localparam int unsigned DRIFT_VALUE_W = 27;  // signed bin level v, 20 fraction bits
   localparam int unsigned DRIFT_EXTRA_W = 16;  // estimate fraction bits below those of v
   localparam int unsigned DRIFT_ESTIMATE_W = DRIFT_VALUE_W + DRIFT_EXTRA_W;  // signed, 36 fraction bits
+  localparam int unsigned RICE_LIMIT = 8;  // QLIMIT, unary length of an escape
+  localparam int unsigned RICE_K_W = 4;  // Rice parameter k, 0 to 15
+  localparam int unsigned RICE_SUM_W = 20;  // running sum A of a material
+  localparam int unsigned RICE_SUM_SHIFT = 4;  // A += u - (A >> 4)
+  localparam logic [RICE_SUM_W-1:0] RICE_SUM_START = 20'd256;  // A at a view's first pixel, k = 4
+  localparam int unsigned CODE_W = RICE_LIMIT + OUT_W;  // longest code, an escape
+  localparam int unsigned CODE_LENGTH_W = 5;  // 1 to 24 bits
+  localparam int unsigned VIEW_FIELD_W = 32;  // output pixel count and first-row length
+  localparam int unsigned VIEW_BITS_W = 32;  // COMPRESS_LENGTH
 
   // DERIVED SIZES
   // Each function takes the whole configuration and reads only the fields it needs.
@@ -217,6 +226,7 @@ package pmd_pkg;
   localparam int unsigned SUM_NEW_CALIBRATION = 4;
   localparam int unsigned SUM_PIXEL_FLAGS = 5;
   localparam int unsigned SUM_ROW_WIDE = 6;
+  localparam int unsigned SUM_COMPRESSED = 7;
 
   // TABLES
   typedef enum logic [2:0] {
@@ -241,6 +251,7 @@ package pmd_pkg;
   localparam int unsigned MODE_PILEUP = 1;
   localparam int unsigned MODE_BINNING = 2;
   localparam int unsigned MODE_DRIFT = 3;
+  localparam int unsigned MODE_COMPRESS = 4;
 
   // committed parameters of one calibration epoch
   typedef struct packed {
@@ -329,6 +340,8 @@ package pmd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_MAX = 12'h360;  // one word a material
   localparam logic [APB_ADDR_W-1:0] REG_DRIFT_OFFSET = 12'h380;  // one word a bin
   localparam logic [APB_ADDR_W-1:0] REG_DRIFT_ESTIMATE = 12'h3A0;  // one word a bin
+  localparam logic [APB_ADDR_W-1:0] REG_COMPRESS_VIEW = 12'h3C0;
+  localparam logic [APB_ADDR_W-1:0] REG_COMPRESS_LENGTH = 12'h3C4;
 
   localparam logic [31:0] ID_VALUE = 32'h504D_4401;
 
