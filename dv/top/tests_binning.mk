@@ -4,7 +4,6 @@ BINNING_TESTS := alone with_charge_sharing with_pileup all_modes view_4000 view_
   bad_blocks mode_toggle_backpressure row_wide refused_list reload_under_traffic reset_under_traffic \
   accuracy
 $(foreach test,$(BINNING_TESTS),$(eval $(call top_test,binning.$(test),default,test_binning,test_$(test),)))
-FULL_RUNS += binning.with_charge_sharing binning.with_pileup binning.all_modes
 
 # Full views at the default build, views of 1,024 pixels at BINS 2 and BINS 6
 $(eval $(call top_test,throughput.binning,default,test_binning,test_throughput,))

@@ -1,9 +1,9 @@
 # One line a top-level test: run name, build, python module, test function, simulator options.
 $(eval $(call top_test,concurrency.header_during_timeout_pads,default,test_concurrency,test_header_during_timeout_pads,))
 $(eval $(call top_test,concurrency.header_with_record_fifo_full,default,test_concurrency,test_header_with_record_fifo_full,))
-$(eval $(call top_test_full,concurrency.staging_write_after_first_read,default,test_concurrency,test_staging_write_after_first_read,))
+$(eval $(call top_test,concurrency.staging_write_after_first_read,default,test_concurrency,test_staging_write_after_first_read,))
 $(eval $(call top_test,concurrency.irq_event_at_w1c_edge,default,test_concurrency,test_irq_event_at_w1c_edge,))
-$(eval $(call top_test_full,concurrency.write_at_beat_edge,default,test_concurrency,test_write_at_beat_edge,))
+$(eval $(call top_test,concurrency.write_at_beat_edge,default,test_concurrency,test_write_at_beat_edge,))
 $(eval $(call top_test,concurrency.load_done_at_header,default,test_concurrency,test_load_done_at_header,))
 $(eval $(call top_test,concurrency.enable_clear_during_pads,default,test_concurrency,test_enable_clear_during_pads,))
 $(eval $(call top_test,concurrency.timeout_below_idle_count,default,test_concurrency,test_timeout_below_idle_count,))
@@ -15,5 +15,5 @@ $(eval $(call top_test,concurrency.strobed_start_and_w1c,default,test_concurrenc
 $(eval $(call top_test,bins2.map_groups_readback,bins2,test_loader_edges,test_map_groups_readback,))
 $(eval $(call top_test_full,lanes16.map_groups_readback,lanes16,test_loader_edges,test_map_groups_readback,))
 $(eval $(call top_test,loader.quiesce_verify_end_at_header,default,test_loader_edges,test_quiesce_verify_end_at_header,))
-$(eval $(call top_test_full,loader.live_after_lost,default,test_loader_edges,test_live_after_lost,))
+$(eval $(call top_test,loader.live_after_lost,default,test_loader_edges,test_live_after_lost,))
 $(eval $(call top_test,loader.staging_writes_before_first_read,default,test_loader_edges,test_staging_writes_before_first_read,))

@@ -3,7 +3,6 @@
 PILEUP_TESTS := alone with_charge_sharing spill_clamps mode_toggle_backpressure reload_under_traffic \
   refused_list loaded_copies accuracy
 $(foreach test,$(PILEUP_TESTS),$(eval $(call top_test,pileup.$(test),default,test_pileup,test_$(test),)))
-FULL_RUNS += pileup.with_charge_sharing
 
 # Below four bins a pixel that turns pile-up off also waits for the pixel before it.
 $(eval $(call top_test,pileup.bins2.mode_toggle_backpressure,bins2,test_pileup,test_mode_toggle_backpressure,))
