@@ -457,4 +457,120 @@ module pmd_compress
   assign compress_view_o   = compress_view_q;
   assign compress_length_o = VIEW_BITS_W'(compress_length_q);
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned MATERIAL_W = clog2_min1(MATERIALS);
+
+  a_axis_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ) && $stable(
+      m_axis_tlast_o
+  ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o && !in_ready_o);
+
+  a_fill_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(fill_q) <= PACK_W - 1);
+
+  a_packer_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pack_q >> fill_q) == '0);
+
+  a_code_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q |-> s2_length_q != '0 && int'(s2_length_q) <= CODE_W);
+
+  a_code_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q |-> (s2_code_q >> s2_length_q) == '0);
+
+  a_trailer_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_compressed_trailer |-> field_sent_q && coder_empty && fill_q == '0);
+
+  a_plain_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_plain |-> coder_empty && fill_q == '0 && !field_sent_q);
+
+  a_one_output_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_input && load_packer));
+
+  a_pixel_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(pixel_count_q) <= CFG.PIXELS_MAX && first_row_q <= pixel_count_q);
+
+  a_trailer_summary_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_last_i |-> !in_data_i[COMPRESSED_BIT]);
+
+  a_flag_seven_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && !in_last_i && beat_compressed |-> !in_data_i[FLAGS_LSB+FLAG_W-1]);
+
+  // input beats as they were taken, to compare with the output a cycle later
+  logic                  input_due_q;
+  logic [OUT_DATA_W-1:0] input_data_q;
+  logic                  input_last_q;
+  logic                  input_compressed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_due_q <= 1'b0;
+    end else begin
+      input_due_q <= load_input;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_input) begin
+      input_data_q       <= in_data_i;
+      input_last_q       <= in_last_i;
+      input_compressed_q <= take_compressed_trailer;
+    end
+  end
+
+  a_plain_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    input_due_q && !input_compressed_q |-> m_axis_tvalid_o && m_axis_tdata_o == input_data_q
+      && m_axis_tlast_o == input_last_q);
+
+  a_compressed_trailer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    input_due_q && input_compressed_q |-> m_axis_tvalid_o && m_axis_tlast_o
+      && m_axis_tdata_o == (input_data_q | (OUT_DATA_W'(1) << COMPRESSED_BIT)));
+
+  // A of each material kept by index, to check the rotating sums and the k of every code
+  logic [ MATERIALS-1:0][RICE_SUM_W-1:0] model_sum_q;
+  logic [MATERIAL_W-1:0]                 model_material_q;
+  logic [RICE_SUM_W-1:0]                 model_sum;
+  logic [RICE_SUM_W-1:0]                 model_scaled;
+
+  assign model_sum = s1_view_first_q ? RICE_SUM_START : model_sum_q[model_material_q];
+  assign model_scaled = model_sum >> RICE_SUM_SHIFT;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_material_q <= '0;
+    end else if (sum_rotate) begin
+      model_material_q <= (int'(model_material_q) == MATERIALS - 1) ? '0 : model_material_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_rotate) begin
+      model_sum_q[model_material_q] <= model_sum + RICE_SUM_W'(s1_value_q)
+          - (model_sum >> RICE_SUM_SHIFT);
+    end
+  end
+
+  a_rice_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_rotate |-> sum == model_sum);
+
+  a_rice_k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_rotate |-> (model_scaled == '0) ? k == '0 : (model_scaled >> k) == RICE_SUM_W'(1));
+`endif
+
 endmodule
