@@ -106,7 +106,7 @@ module pmd_compress
   assign length_held = out_valid_q && out_last_q && out_data_q[COMPRESSED_BIT];
   assign trailer_sent = length_held && m_axis_tready_i;
 
-  // PACKER CONTROL
+  // CODER CONTROL
   logic [PACK_W-1:0] pack_q;
   logic [FILL_W-1:0] fill_q;
   logic              full_beat;
@@ -126,8 +126,9 @@ module pmd_compress
   assign full_beat = fill_q >= BEAT_FILL;
   assign send_beat = full_beat && out_free;
 
-  // Codes of the next view stay out of the packer until the compressed trailer before it has
-  // left, so that one register holds B for COMPRESS_LENGTH. The output is stalled then anyway.
+  // Codes of the next view are held out of the packer while the compressed trailer before it
+  // waits on the output, so that one register holds B for COMPRESS_LENGTH. The coder is empty when
+  // that trailer is loaded, so the hold costs cycles only under output backpressure.
   assign advance = (!full_beat || out_free) && !length_held;
   assign code_in = s2_valid_q && advance;
 
