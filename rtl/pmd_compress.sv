@@ -87,7 +87,8 @@ module pmd_compress
   logic take_plain;
   logic take_compressed_trailer;
 
-  assign beat_compressed = view_start_q ? compress_i[in_epoch_i] : view_compressed_q;
+  // A trailer that starts a view is sent plain, because in_epoch_i is valid only on pixel beats.
+  assign beat_compressed = view_start_q ? compress_i[in_epoch_i] && !in_last_i : view_compressed_q;
   assign take = in_valid_i && in_ready_o;
   assign take_pixel = take && !in_last_i;
   assign take_trailer = take && in_last_i;
@@ -459,20 +460,37 @@ module pmd_compress
   assign compress_length_o = VIEW_BITS_W'(compress_length_q);
 
   // ASSERTIONS
+  // Each property is one expression without implication or $stable, so that the formal flow can
+  // take it as written. Earlier values are kept in flops of their own.
 `ifndef SYNTHESIS
   localparam int unsigned MATERIAL_W = clog2_min1(MATERIALS);
 
+  logic                  axis_held_q;  // the beat on m_axis was offered and not taken
+  logic [OUT_DATA_W-1:0] axis_data_q;
+  logic                  axis_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axis_held_q <= 1'b0;
+    end else begin
+      axis_held_q <= m_axis_tvalid_o && !m_axis_tready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    axis_data_q <= m_axis_tdata_o;
+    axis_last_q <= m_axis_tlast_o;
+  end
+
   a_axis_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
-      m_axis_tdata_o
-  ) && $stable(
-      m_axis_tlast_o
-  ));
+    !axis_held_q || (m_axis_tvalid_o && m_axis_tdata_o == axis_data_q
+      && m_axis_tlast_o == axis_last_q));
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o && !in_ready_o);
+  assert property (@(posedge clk_i) rst_ni || (!m_axis_tvalid_o && !in_ready_o));
 
+  // PACKER AND CODES
   a_fill_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(fill_q) <= PACK_W - 1);
 
@@ -481,19 +499,20 @@ module pmd_compress
 
   a_code_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q |-> s2_length_q != '0 && int'(s2_length_q) <= CODE_W);
+    !s2_valid_q || (s2_length_q != '0 && int'(s2_length_q) <= CODE_W));
 
   a_code_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q |-> (s2_code_q >> s2_length_q) == '0);
+    !s2_valid_q || (s2_code_q >> s2_length_q) == '0);
 
+  // VIEWS
   a_trailer_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_compressed_trailer |-> field_sent_q && coder_empty && fill_q == '0);
+    !take_compressed_trailer || (field_sent_q && coder_empty && fill_q == '0));
 
   a_plain_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_plain |-> coder_empty && fill_q == '0 && !field_sent_q);
+    !take_plain || (coder_empty && fill_q == '0 && !field_sent_q));
 
   a_one_output_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_input && load_packer));
@@ -502,16 +521,16 @@ module pmd_compress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     int'(pixel_count_q) <= CFG.PIXELS_MAX && first_row_q <= pixel_count_q);
 
+  // INPUT BEATS
   a_trailer_summary_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && in_last_i |-> !in_data_i[COMPRESSED_BIT]);
+    !(in_valid_i && in_last_i && in_data_i[COMPRESSED_BIT]));
 
   a_flag_seven_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && !in_last_i && beat_compressed |-> !in_data_i[FLAGS_LSB+FLAG_W-1]);
+    !(in_valid_i && !in_last_i && beat_compressed && in_data_i[FLAGS_LSB+FLAG_W-1]));
 
-  // input beats as they were taken, to compare with the output a cycle later
-  logic                  input_due_q;
+  logic                  input_due_q;  // an input beat was loaded into the output register
   logic [OUT_DATA_W-1:0] input_data_q;
   logic                  input_last_q;
   logic                  input_compressed_q;
@@ -534,15 +553,16 @@ module pmd_compress
 
   a_plain_unchanged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    input_due_q && !input_compressed_q |-> m_axis_tvalid_o && m_axis_tdata_o == input_data_q
-      && m_axis_tlast_o == input_last_q);
+    !(input_due_q && !input_compressed_q) || (m_axis_tvalid_o && m_axis_tdata_o == input_data_q
+      && m_axis_tlast_o == input_last_q));
 
   a_compressed_trailer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    input_due_q && input_compressed_q |-> m_axis_tvalid_o && m_axis_tlast_o
-      && m_axis_tdata_o == (input_data_q | (OUT_DATA_W'(1) << COMPRESSED_BIT)));
+    !(input_due_q && input_compressed_q) || (m_axis_tvalid_o && m_axis_tlast_o
+      && m_axis_tdata_o == (input_data_q | (OUT_DATA_W'(1) << COMPRESSED_BIT))));
 
-  // A of each material kept by index, to check the rotating sums and the k of every code
+  // RICE PARAMETER
+  // A of each material kept by index, to check the rotating sums and the k of every code.
   logic [ MATERIALS-1:0][RICE_SUM_W-1:0] model_sum_q;
   logic [MATERIAL_W-1:0]                 model_material_q;
   logic [RICE_SUM_W-1:0]                 model_sum;
@@ -567,11 +587,11 @@ module pmd_compress
   end
 
   a_rice_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_rotate |-> sum == model_sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sum_rotate || sum == model_sum);
 
   a_rice_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_rotate |-> (model_scaled == '0) ? k == '0 : (model_scaled >> k) == RICE_SUM_W'(1));
+    !sum_rotate || (model_scaled == '0 ? k == '0 : (model_scaled >> k) == RICE_SUM_W'(1)));
 `endif
 
 endmodule
