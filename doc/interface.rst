@@ -1814,10 +1814,17 @@ set in use. For each of the two epochs the block keeps a record with:
 A view samples the active epoch when its header is accepted, and every pixel
 of the view, pads included, carries that epoch and reads every table with its
 epoch's selects and parameters. Pads read tables like real pixels and their
-results are discarded. A pixel is in flight from its handoff by the ingress to
-the handshake of its output beat. With binning, a pixel stops being in flight
-when the block that absorbs it is formed, and the block is in flight from then
-until its output beat (see 2x2 binning). Each epoch has an in-flight counter.
+results are discarded. A pixel is in flight from its handoff by the ingress
+until the compressor takes its plain beat from the packer. For a view without
+compression that is the edge after which its beat is first offered on
+``m_axis``. For a compressed view it is not seen at the ports: it comes after
+the pixel was accepted at the input and before the view's last data beat is
+first offered (see Sinogram compression). The compressor reads no table, so
+the pixel's epoch is free from then on, and a list that waits for the drain
+never waits for a compressed view to close. With binning, a pixel stops
+being in flight when the block that absorbs it is formed, and the block is in
+flight from then until the compressor takes its beat (see 2x2 binning). Each
+epoch has an in-flight counter.
 
 A list runs as follows:
 
