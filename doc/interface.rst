@@ -614,8 +614,10 @@ COMPRESSED, set. A view without compression has COMPRESSED clear.
 build that is 80 bits, so a view of 4,096 pixels has at most
 ceil((4,096 * 80 + 32) / 56) = 5,852 data beats against its 4,096 plain pixel
 beats. At MATERIALS 8 (W = 136) a pixel takes at most 200 bits and a view of
-4,096 pixels at most 6,024 data beats. The bound is reached only when every
-material code is an escape, for instance with full-range random values.
+4,096 pixels at most 6,024 data beats. These are upper bounds, and a long
+view stays well below them. An escape needs u >= 8 * 2^k, and every escape
+raises A and so k, so escapes cannot follow each other for long. Full-range
+random values give about 50 bits a pixel at the default build.
 
 **Worked example.** Default build (W = 56), a view of three pixels with
 ROW_PIXELS 2, so pixels 0 and 1 form the first row and pixel 2 the second.
