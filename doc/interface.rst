@@ -150,9 +150,12 @@ or the lanes are slower than the compressor, so the figures are unchanged:
 a pixel at the default build, and ``throughput.compress.bins2`` and ``.bins6``
 the bounds on those builds. Only a build with many materials and few terms,
 such as MATERIALS 8 with BINS 2 at degree 1, is limited by the compressor.
-A compressed view emits up to two beats more than its pixels and trailer (a
-completed last beat and the view field), which the compressor sends while the
-packer holds the next pixels.
+At the end of a compressed view the compressor empties its stages and sends
+the view's last data beats and its trailer before it takes the first beat of
+the next view. Where the other units are faster, a view limited by the
+compressor therefore takes at most (MATERIALS + 1) * PPV + 8 cycles. Where
+they are slower, the packer's reorder entries hold the next pixels while the
+compressor ends a view, and the bounds above are unchanged.
 
 The compressor adds one cycle of latency to every beat of a view without
 compression, its output register. With compression, the code of material m
