@@ -134,6 +134,11 @@ $(eval $(call cocotb_unit,unit.air_drift,dv/unit/air_drift,tb_air_drift,dv/unit/
 $(eval $(call cocotb_unit,unit.air_drift.bins2,dv/unit/air_drift,tb_air_drift,dv/unit/air_drift/files.f,test_air_drift,+define+PMD_BINS=2 +define+PMD_PIXELS_MAX=256 +define+PMD_LANES=4))
 $(eval $(call cocotb_unit,unit.air_drift.bins6,dv/unit/air_drift,tb_air_drift,dv/unit/air_drift/files.f,test_air_drift,+define+PMD_BINS=6))
 
+# Compressor unit at the default build, MATERIALS 1 and MATERIALS 8
+$(eval $(call cocotb_unit,unit.compress,dv/unit/compress,tb_compress,dv/unit/compress/files.f,test_compress,))
+$(eval $(call cocotb_unit,unit.compress.m1,dv/unit/compress,tb_compress,dv/unit/compress/files.f,test_compress,+define+PMD_MATERIALS=1))
+$(eval $(call cocotb_unit,unit.compress.m8,dv/unit/compress,tb_compress,dv/unit/compress/files.f,test_compress,+define+PMD_MATERIALS=8))
+
 # Self-checking testbenches: name, toplevel, file list, seed, options.
 $(eval $(call sv_unit,unit.ram_wrappers,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,))
 $(eval $(call sv_unit,unit.ram_wrappers.macros,tb_ram_wrappers,dv/unit/ingress/files_ram_wrappers.f,1,+define+PMD_MACROS))

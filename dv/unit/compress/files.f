@@ -1,0 +1,3 @@
+rtl/pmd_pkg.sv
+rtl/pmd_compress.sv
+dv/unit/compress/tb_compress.sv
