@@ -6,12 +6,18 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from pmd_model.compress import QLIMIT, ViewEncoder, decode_view, encode_view, join_beat, rice_parameter
+from pmd_model.compress import (QLIMIT, ViewEncoder, decode_view, encode_view, flags_code,
+                                join_beat, material_code, rice_parameter)
 
 FLAGS_PAD = 0x20
 SUMMARY_COMPRESSED = 1 << 55  # trailer summary bit 7
 FIELD_W = 32
 DRAIN_CYCLES_MIN = 2000
+
+# Code m of a pixel enters the packer m + 3 cycles after the pixel's handshake, and the beat that
+# it completes is offered from the cycle after that, so the offer cycle is the handshake cycle
+# plus m + 5.
+OFFER_LATENCY = 5
 
 
 def signed16(value):
@@ -46,6 +52,7 @@ class View:
         self.bits = None
         self.code_bits = []  # code bits of each pixel, from the model
         self.codes = [[] for _ in range(materials)]  # (k, escape) of each material code
+        self.code_ends = []  # (pixel, code, stream bit after the code), the flags code last
         if compressed:
             self.encode()
 
@@ -57,10 +64,16 @@ class View:
             self.code_bits.append(encoder.bits - bits)
 
             # u of each code, recovered from the running sums before and after it
+            pixel = len(self.code_bits) - 1
             for m, (before, after) in enumerate(zip(sums, encoder.sums)):
                 k = rice_parameter(before)
                 u = after - before + (before >> 4)
                 self.codes[m].append((k, (u >> k) >= QLIMIT))
+                bits += material_code(u, k)[1]
+                self.code_ends.append((pixel, m, bits))
+            bits += flags_code(beat >> (16 * self.materials))[1]
+            self.code_ends.append((pixel, self.materials, bits))
+            assert bits == encoder.bits
         self.data += encoder.finish()
         self.bits = encoder.bits
         data, bits = encode_view(self.plain, self.row_ends, self.materials, self.width)
@@ -189,6 +202,7 @@ class Bench:
         self.trailer_taken = {}
         self.first_taken = {}
         self.data_beats = {}
+        self.offers = collections.defaultdict(list)  # view: cycles its data beats are first offered
 
     # DRIVE AND CHECK
     def queue(self, view):
@@ -265,6 +279,7 @@ class Bench:
             assert beat[1] == 0, f"cycle {cycle}: trailer offered without its input handshake"
             assert self.expected and self.expected[0][0].compressed, (
                 f"cycle {cycle}: beat {beat} offered without its input handshake")
+            self.offers[self.expected[0][0]].append(cycle)
 
         # length registers change only at a compressed trailer handshake
         assert registers == self.registers, (f"cycle {cycle}: COMPRESS_VIEW and COMPRESS_LENGTH "
@@ -493,7 +508,7 @@ def ramp(rng, materials, levels, pixels_a_level):
                 if level < 0:
                     error = 0
                 else:
-                    low = (3 << level) >> 3
+                    low = (4 << level) >> 3
                     error = rng.randint(low, max(low, (7 << level) >> 3))
                     error = min(error, 32767) * rng.choice((1, -1))
                 previous[m] = signed16(previous[m] + error)
@@ -676,6 +691,21 @@ async def test_rate(dut):
         intervals += [b - a for a, b in zip(taken, taken[1:])]
         overheads.append(bench.first_taken[following] - bench.first_taken[view]
                          - view.pixels * (materials + 1))
+    # latency from the pixel's handshake to the offer of the data beat that its code completes
+    latencies = collections.Counter()
+    for view in views:
+        if not view.compressed:
+            continue
+        taken, ends = bench.taken[view], view.code_ends
+        full_beats = view.bits // bench.width
+        for beat, offered in enumerate(bench.offers[view][:full_beats]):
+            last_bit = (beat + 1) * bench.width
+            pixel, code, _ = next(end for end in ends if end[2] >= last_bit)
+            latencies[offered - taken[pixel] - code] += 1
+    dut._log.info("rate, %s: data beat offered %s cycles after its pixel's handshake, plus the "
+                  "index of the code that completes it (cycles: beats)", run_name(),
+                  dict(latencies))
+    assert set(latencies) == {OFFER_LATENCY}, f"data beats offered at latencies {dict(latencies)}"
     dut._log.info("rate, %s: compressed pixel intervals %d to %d cycles, mean %.3f (MATERIALS + 1 "
                   "= %d); view period beyond MATERIALS + 1 a pixel: %d to %d cycles", run_name(),
                   min(intervals), max(intervals), sum(intervals) / len(intervals), materials + 1,
