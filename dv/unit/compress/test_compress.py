@@ -19,6 +19,13 @@ DRAIN_CYCLES_MIN = 2000
 # plus m + 5.
 OFFER_LATENCY = 5
 
+COVER_CASES = (
+    "compressed trailer waits at the input",
+    "field beat stalled",
+    "first beat of a compressed view behind a stalled trailer of the other mode",
+    "first beat of a plain view behind a stalled trailer of the other mode",
+)
+
 
 def signed16(value):
     value &= 0xFFFF
@@ -36,7 +43,8 @@ def run_name():
 
 # STIMULUS
 class View:
-    def __init__(self, number, materials, values, flags, row_pixels, compressed, epoch, summary):
+    def __init__(self, number, materials, values, flags, row_pixels, compressed, epoch, received,
+                 summary):
         self.number = number & 0xFFFFFFFF
         self.materials = materials
         self.compressed = compressed
@@ -46,7 +54,6 @@ class View:
                          for i in range(self.pixels)]
         self.first_row = min(row_pixels, self.pixels)
         self.plain = [join_beat(v, f, materials) for v, f in zip(values, flags)]
-        received = self.pixels if summary & 1 == 0 else min(0xFFFF, self.pixels + 3)
         self.trailer = self.number | (received << 32) | ((summary & 0x7F) << 48)
         self.data = []
         self.bits = None
@@ -135,12 +142,16 @@ class Stimulus:
             flags[i] = FLAGS_PAD
         if summary is None:
             summary = rng.randrange(0x80) if rng.random() < 0.3 else 0
+        received = len(values) - pads
         if pads:
             summary |= 1
+        elif rng.random() < 0.1:
+            received = rng.randrange(len(values), 0x10000)
+            summary |= 2
         epoch = rng.randrange(2) if epoch is None else epoch
         self.number += 1 if rng.random() < 0.9 else rng.randrange(2, 1000)
         return View(self.number, self.materials, values, flags, row_pixels, compressed, epoch,
-                    summary)
+                    received, summary)
 
     def random_view(self, max_pixels, compressed=None):
         return self.sized_view(self.rng.randint(1, max_pixels), compressed)
@@ -190,6 +201,7 @@ class Bench:
         self.expected = collections.deque()  # (view, data, last)
         self.observed_data = []
         self.held = None  # (data, last) offered and not taken in the cycle before
+        self.shown = None  # (data, last) on m_axis in the cycle before, None without TVALID
         self.offer = None  # (data, last) taken from the input at the edge before
         self.registers = (0, 0)
 
@@ -197,7 +209,7 @@ class Bench:
         self.views_done = 0
         self.compressed_done = 0
         self.pixels_sent = 0
-        self.pixels_expected = 0
+        self.cover = collections.Counter()
         self.taken = collections.defaultdict(list)  # view: input handshake cycles of its pixels
         self.trailer_taken = {}
         self.first_taken = {}
@@ -309,7 +321,7 @@ class Bench:
         assert sent == expected_sent, (f"cycle {cycle}: pixels_sent_o {sent}, expected "
                                        f"{expected_sent}")
         self.pixels_sent += sent
-        self.pixels_expected += expected_sent
+        self.count_cases(in_ready, beat, tready)
 
         # output handshake
         if tvalid and tready:
@@ -324,6 +336,7 @@ class Bench:
             else:
                 self.finish_view(view)
 
+        self.shown = beat
         self.held = beat if tvalid and not tready else None
         self.offer = None
         if handshake:
@@ -331,6 +344,22 @@ class Bench:
             if last or not self.view_mode:
                 self.offer = (data | (SUMMARY_COMPRESSED if self.view_mode else 0), last)
             self.current = None
+
+    def count_cases(self, in_ready, beat, tready):
+        if self.current is None:
+            return
+        view, data, last, row_end, first = self.current
+        stalled = beat is not None and not tready
+        if view.compressed and last and not in_ready:
+            self.cover["compressed trailer waits at the input"] += 1
+        if stalled and len(self.expected) > 1 and self.expected[1][2] and beat[1] == 0 \
+                and self.expected[0][0].compressed:
+            self.cover["field beat stalled"] += 1
+        if stalled and beat[1] and first:
+            previous = self.expected[0][0]
+            if previous.compressed != view.compressed:
+                self.cover[f"first beat of a {'compressed' if view.compressed else 'plain'} "
+                           f"view behind a stalled trailer of the other mode"] += 1
 
     def finish_view(self, view):
         """The trailer of view has been sent: its data beats decode alone to its plain beats."""
@@ -382,6 +411,11 @@ class Bench:
 
     async def reset(self, cycles=3):
         dut = self.dut
+        if self.expected and self.expected[0][0].compressed:
+            self.cover["reset with data beats of a compressed view sent" if self.observed_data
+                       else "reset before the first data beat of a compressed view"] += 1
+            if self.shown is not None:
+                self.cover["reset with a data beat on m_axis"] += 1
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 0
         dut.in_valid_i.value = 0
@@ -398,11 +432,20 @@ class Bench:
         self.registers = (0, 0)
         self.release = True
 
-    def report(self, name):
-        self.dut._log.info("%s: %d views (%d compressed), %d pixels counted, %d cycles", name,
-                           self.views_done, self.compressed_done, self.pixels_sent, self.cycle)
-        assert self.pixels_sent == self.pixels_expected
+    def report(self, name, cases=()):
+        """Log the counts, compare the pixels counted with those of the views taken and require
+        that each of cases occurred."""
+        ended = sum(view.pixels for view in self.trailer_taken)
+        cut = sum(len(cycles) for view, cycles in self.taken.items()
+                  if not view.compressed and view not in self.trailer_taken)
+        self.dut._log.info("%s: %d views (%d compressed), %d pixels counted, %d cycles, %s", name,
+                           self.views_done, self.compressed_done, self.pixels_sent, self.cycle,
+                           dict(self.cover))
+        assert self.pixels_sent == ended + cut, (f"pixels_sent_o summed to {self.pixels_sent}, "
+                                                 f"views taken hold {ended + cut} pixels")
         assert self.views_done > 0
+        for case in cases:
+            assert self.cover[case], f"case not reached: {case}"
 
 
 async def bench_for(dut, seed):
@@ -428,7 +471,7 @@ async def test_random_views(dut):
         await bench.run([stimulus.random_view(120) for _ in range(25)])
     bench.valid_rate, bench.ready_rate = 0.95, 0.8
     await bench.run([stimulus.random_view(1200) for _ in range(4)])
-    bench.report("random views")
+    bench.report("random views", COVER_CASES)
     assert bench.compressed_done > 20 and bench.views_done - bench.compressed_done > 20
 
 
@@ -607,7 +650,7 @@ async def test_mode_changes(dut):
             for pattern in patterns:
                 await bench.run([stimulus.random_view(rng.choice((3, 30)), compressed=mode)
                                  for mode in pattern])
-    bench.report("mode changes")
+    bench.report("mode changes", COVER_CASES)
 
 
 @cocotb.test()
@@ -642,14 +685,15 @@ async def test_reset_in_view(dut):
     bench = await bench_for(dut, 19)
     stimulus, rng = bench.stimulus, bench.rng
     materials = bench.materials
-    for trial in range(8):
+    for trial in range(12):
         bench.valid_rate, bench.ready_rate = 0.9, rng.choice((1.0, 0.5))
         first = stimulus.random_view(20)
         view = stimulus.view(stimulus.smooth(200, 16), 16, True)
         bench.queue(first)
         bench.queue(view)
         await bench.drain_until(lambda: view in bench.first_taken)
-        for _ in range(rng.randint(1, 150 * (materials + 1))):
+        delay = rng.randint(1, 8) if trial % 3 == 0 else rng.randint(1, 150 * (materials + 1))
+        for _ in range(delay):
             await bench.step()
         assert view not in bench.trailer_taken, "view ended before the reset"
         await bench.reset(cycles=rng.randint(1, 3))
@@ -659,7 +703,9 @@ async def test_reset_in_view(dut):
         assert int(dut.in_valid_i.value) == 1 and int(dut.rst_ni.value) == 1
         bench.valid_rate = 0.9
         await bench.drain()
-    bench.report("reset")
+    bench.report("reset", ("reset with data beats of a compressed view sent",
+                           "reset before the first data beat of a compressed view",
+                           "reset with a data beat on m_axis"))
 
 
 @cocotb.test()
