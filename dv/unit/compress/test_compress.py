@@ -47,7 +47,7 @@ class View:
                  summary):
         self.number = number & 0xFFFFFFFF
         self.materials = materials
-        self.compressed = compressed
+        self.compressed = compressed  # as planned, and as taken from compress_i at the first beat
         self.epoch = epoch
         self.pixels = len(values)
         self.row_ends = [(i % row_pixels == row_pixels - 1) or i == self.pixels - 1
@@ -60,8 +60,7 @@ class View:
         self.code_bits = []  # code bits of each pixel, from the model
         self.codes = [[] for _ in range(materials)]  # (k, escape) of each material code
         self.code_ends = []  # (pixel, code, stream bit after the code), the flags code last
-        if compressed:
-            self.encode()
+        self.encode()
 
     def encode(self):
         encoder = ViewEncoder(self.materials, self.width)
@@ -191,6 +190,8 @@ class Bench:
         self.view_mode = None  # mode latched for the view at the input
         self.compress = 0
         self.toggle_rate = 0.05
+        self.mode_jitter = False  # compress_i of the view's epoch random while its first beat waits
+        self.modes_seen = set()
         self.release = False
 
         # output side
@@ -220,8 +221,6 @@ class Bench:
     def queue(self, view):
         for data, last, row_end, first in view.input_beats():
             self.pending.append((view, data, last, row_end, first))
-        for data, last in view.expected_output():
-            self.expected.append((view, data, last))
 
     def ready(self):
         rng = self.rng
@@ -247,10 +246,9 @@ class Bench:
         if self.current is not None:
             view, data, last, row_end, first = self.current
             if first:
-                if view.compressed:
-                    self.compress |= 1 << view.epoch
-                else:
-                    self.compress &= ~(1 << view.epoch)
+                mode = rng.randrange(2) if self.mode_jitter else view.compressed
+                self.compress = self.compress & ~(1 << view.epoch) | mode << view.epoch
+                self.modes_seen.add(mode)
             dut.in_valid_i.value = 1
             dut.in_data_i.value = data
             dut.in_last_i.value = last
@@ -303,7 +301,6 @@ class Bench:
         if self.current is not None:
             view, data, last, row_end, first = self.current
             mode = (self.compress >> view.epoch) & 1 if first else self.view_mode
-            assert mode == view.compressed
             if not mode:
                 assert in_ready == int(not tvalid or tready), (
                     f"cycle {cycle}: in_ready_o {in_ready} with the output register "
@@ -312,6 +309,12 @@ class Bench:
                 if first:
                     self.view_mode = mode
                     self.first_taken[view] = cycle
+                    if len(self.modes_seen) > 1:
+                        self.cover["compress_i changed while the first beat waited"] += 1
+                    self.modes_seen = set()
+                    view.compressed = bool(mode)
+                    for data_out, last_out in view.expected_output():
+                        self.expected.append((view, data_out, last_out))
                 if last:
                     expected_sent = view.pixels if mode else 0
                     self.trailer_taken[view] = cycle
@@ -321,7 +324,7 @@ class Bench:
         assert sent == expected_sent, (f"cycle {cycle}: pixels_sent_o {sent}, expected "
                                        f"{expected_sent}")
         self.pixels_sent += sent
-        self.count_cases(in_ready, beat, tready)
+        self.count_cases(in_ready, beat, tready, mode if self.current else None)
 
         # output handshake
         if tvalid and tready:
@@ -345,7 +348,7 @@ class Bench:
                 self.offer = (data | (SUMMARY_COMPRESSED if self.view_mode else 0), last)
             self.current = None
 
-    def count_cases(self, in_ready, beat, tready):
+    def count_cases(self, in_ready, beat, tready, mode):
         if self.current is None:
             return
         view, data, last, row_end, first = self.current
@@ -357,8 +360,8 @@ class Bench:
             self.cover["field beat stalled"] += 1
         if stalled and beat[1] and first:
             previous = self.expected[0][0]
-            if previous.compressed != view.compressed:
-                self.cover[f"first beat of a {'compressed' if view.compressed else 'plain'} "
+            if previous.compressed != mode:
+                self.cover[f"first beat of a {'compressed' if mode else 'plain'} "
                            f"view behind a stalled trailer of the other mode"] += 1
 
     def finish_view(self, view):
@@ -429,6 +432,7 @@ class Bench:
         self.current = None
         self.observed_data = []
         self.held = self.offer = None
+        self.modes_seen = set()
         self.registers = (0, 0)
         self.release = True
 
@@ -471,7 +475,11 @@ async def test_random_views(dut):
         await bench.run([stimulus.random_view(120) for _ in range(25)])
     bench.valid_rate, bench.ready_rate = 0.95, 0.8
     await bench.run([stimulus.random_view(1200) for _ in range(4)])
-    bench.report("random views", COVER_CASES)
+
+    # the mode is that of compress_i at the first beat's handshake, not when it is first offered
+    bench.valid_rate, bench.ready_rate, bench.mode_jitter = 0.9, 0.3, True
+    await bench.run([stimulus.random_view(40) for _ in range(40)])
+    bench.report("random views", COVER_CASES + ("compress_i changed while the first beat waited",))
     assert bench.compressed_done > 20 and bench.views_done - bench.compressed_done > 20
 
 
@@ -644,13 +652,13 @@ async def test_mode_changes(dut):
     stimulus, rng = bench.stimulus, bench.rng
     bench.valid_rate, bench.toggle_rate = 1.0, 0.3
     patterns = ((True, False, True), (False, True, False), (True, True, False, False, True))
-    for ready_rate in (1.0, 0.6, 0.25):
-        bench.ready_rate = ready_rate
+    for ready_rate, jitter in ((1.0, False), (0.6, False), (0.25, False), (0.4, True)):
+        bench.ready_rate, bench.mode_jitter = ready_rate, jitter
         for _ in range(4):
             for pattern in patterns:
                 await bench.run([stimulus.random_view(rng.choice((3, 30)), compressed=mode)
                                  for mode in pattern])
-    bench.report("mode changes", COVER_CASES)
+    bench.report("mode changes", COVER_CASES + ("compress_i changed while the first beat waited",))
 
 
 @cocotb.test()
