@@ -25,12 +25,12 @@ module tb_compress
     input  logic                  m_axis_tready_i,
 
     // counts and status
-    output logic [       PIX_W:0] pixels_sent_o,
-    output logic [      VIEW_W-1:0] compress_view_o,
-    output logic [ VIEW_BITS_W-1:0] compress_length_o,
+    output logic [        PIX_W:0] pixels_sent_o,
+    output logic [     VIEW_W-1:0] compress_view_o,
+    output logic [VIEW_BITS_W-1:0] compress_length_o,
 
     // build
-    output logic [             7:0] materials_o
+    output logic [7:0] materials_o
 );
 
   pmd_compress #(

@@ -69,7 +69,7 @@ class View:
             self.data += encoder.add_pixel(beat, row_end)
             self.code_bits.append(encoder.bits - bits)
 
-            # u of each code, recovered from the running sums before and after it
+            # u of each code from the running sums
             pixel = len(self.code_bits) - 1
             for m, (before, after) in enumerate(zip(sums, encoder.sums)):
                 k = rice_parameter(before)
@@ -252,7 +252,7 @@ class Bench:
             dut.in_valid_i.value = 1
             dut.in_data_i.value = data
             dut.in_last_i.value = last
-            dut.in_row_end_i.value = row_end
+            dut.in_row_end_i.value = row_end if not last else rng.randrange(2)
             dut.in_epoch_i.value = view.epoch if not last else rng.randrange(2)
         else:
             dut.in_valid_i.value = 0
@@ -291,7 +291,7 @@ class Bench:
                 f"cycle {cycle}: beat {beat} offered without its input handshake")
             self.offers[self.expected[0][0]].append(cycle)
 
-        # length registers change only at a compressed trailer handshake
+        # length registers
         assert registers == self.registers, (f"cycle {cycle}: COMPRESS_VIEW and COMPRESS_LENGTH "
                                              f"{registers}, expected {self.registers}")
 
@@ -476,7 +476,7 @@ async def test_random_views(dut):
     bench.valid_rate, bench.ready_rate = 0.95, 0.8
     await bench.run([stimulus.random_view(1200) for _ in range(4)])
 
-    # the mode is that of compress_i at the first beat's handshake, not when it is first offered
+    # mode bit changing under a waiting first beat
     bench.valid_rate, bench.ready_rate, bench.mode_jitter = 0.9, 0.3, True
     await bench.run([stimulus.random_view(40) for _ in range(40)])
     bench.report("random views", COVER_CASES + ("compress_i changed while the first beat waited",))
@@ -745,7 +745,7 @@ async def test_rate(dut):
         intervals += [b - a for a, b in zip(taken, taken[1:])]
         overheads.append(bench.first_taken[following] - bench.first_taken[view]
                          - view.pixels * (materials + 1))
-    # latency from the pixel's handshake to the offer of the data beat that its code completes
+    # offer latency of full data beats
     latencies = collections.Counter()
     for view in views:
         if not view.compressed:
