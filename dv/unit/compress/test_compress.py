@@ -457,7 +457,9 @@ async def bench_for(dut, seed):
     for name in ("in_valid_i", "in_data_i", "in_last_i", "in_row_end_i", "in_epoch_i",
                  "compress_i", "m_axis_tready_i"):
         getattr(dut, name).value = 0
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    # The clock starts low so that its first rising edge comes after reset is asserted, because
+    # the unit's reset assertions sample the reset at every edge.
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
     bench = Bench(dut, seed)
     await bench.reset()
     await bench.step()
