@@ -522,8 +522,7 @@ async def test_full_range(dut):
     pixels = bench.pixels_max
     flags = stimulus.flags(pixels, rate=0.5)
     flags[0] = 0x7F
-    longest = stimulus.view(stimulus.full_range(pixels), 64, True, flags=flags)
-    views.append(longest)
+    views.append(stimulus.view(stimulus.full_range(pixels), 64, True, flags=flags))
     await bench.run(views)
 
     escapes = [0] * materials
@@ -539,14 +538,15 @@ async def test_full_range(dut):
         assert bench.data_beats[view] == ceil_div(view.bits + FIELD_W, width)
         assert bench.data_beats[view] <= ceil_div(view.pixels * pixel_bound + FIELD_W, width)
     assert largest_pixel <= pixel_bound
-    long_bound = ceil_div(longest.pixels * pixel_bound + FIELD_W, width)
+    largest = max(views, key=lambda view: bench.data_beats[view])
+    largest_bound = ceil_div(largest.pixels * pixel_bound + FIELD_W, width)
     dut._log.info("worst case, %s: MATERIALS %d, W %d, largest code bits a pixel %d (bound %d), "
-                  "largest mean %.2f bits a pixel over a view (%d pixels), escapes by material %s",
+                  "largest mean %.2f bits a pixel in a view of %d pixels, escapes by material %s",
                   run_name(), materials, width, largest_pixel, pixel_bound,
                   densest.bits / densest.pixels, densest.pixels, escapes)
-    dut._log.info("worst case, %s: view of %d full-range pixels, B %d, %d data beats "
-                  "(bound %d beats, %d plain pixel beats)", run_name(), longest.pixels,
-                  longest.bits, bench.data_beats[longest], long_bound, longest.pixels)
+    dut._log.info("worst case, %s: largest view %d data beats for %d full-range pixels, B %d "
+                  "(bound %d beats)", run_name(), bench.data_beats[largest], largest.pixels,
+                  largest.bits, largest_bound)
     bench.report("full range")
 
 
