@@ -762,6 +762,10 @@ async def test_rate(dut):
                   "index of the code that completes it (cycles: beats)", run_name(),
                   dict(latencies))
     assert set(latencies) == {OFFER_LATENCY}, f"data beats offered at latencies {dict(latencies)}"
+    trailer_waits = [bench.trailer_taken[view] - bench.taken[view][-1]
+                     for view in views if view.compressed]
+    dut._log.info("rate, %s: compressed trailer taken %d to %d cycles after the last pixel",
+                  run_name(), min(trailer_waits), max(trailer_waits))
     dut._log.info("rate, %s: compressed pixel intervals %d to %d cycles, mean %.3f (MATERIALS + 1 "
                   "= %d); view period beyond MATERIALS + 1 a pixel: %d to %d cycles", run_name(),
                   min(intervals), max(intervals), sum(intervals) / len(intervals), materials + 1,
