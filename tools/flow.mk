@@ -75,7 +75,8 @@ endef
 # The default build again, with the units built apart so that each reports its own latest path
 # and area. The flat build of make synth gives the figures of the whole block.
 SYNTH_UNITS = pmd_ingress pmd_rate_corr pmd_neighbour pmd_binning pmd_log_norm pmd_air_drift pmd_badpix \
-  pmd_distrib pmd_coef_store pmd_horner_array pmd_out_pack pmd_cal_loader pmd_view_seq pmd_stats pmd_regs
+  pmd_distrib pmd_coef_store pmd_horner_array pmd_out_pack pmd_compress pmd_cal_loader pmd_view_seq pmd_stats \
+  pmd_regs
 
 .PHONY: synth-units
 synth-units:
