@@ -1,4 +1,4 @@
-// Reorder buffer and packer that puts pixel and trailer beats on the output stream in order.
+// Reorder buffer and packer that hands pixel and trailer beats to the compressor in order.
 module pmd_out_pack
   import pmd_pkg::*;
 #(
@@ -40,11 +40,13 @@ module pmd_out_pack
 
     input logic [1:0][MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_i,
 
-    // output stream
-    output logic [OUT_DATA_W-1:0] m_axis_tdata_o,
-    output logic                  m_axis_tlast_o,
-    output logic                  m_axis_tvalid_o,
-    input  logic                  m_axis_tready_i,
+    // plain beats to the compressor
+    output logic [OUT_DATA_W-1:0] out_data_o,
+    output logic                  out_last_o,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output logic                  out_row_end_o,  // pixel at a row end of the output geometry
+    output logic                  out_epoch_o,
 
     // pixel departures
     output logic credit_return_o,
@@ -74,6 +76,7 @@ module pmd_out_pack
 
   typedef struct packed {
     pixel_beat_t beat;
+    logic        row_end;
     logic        view_last;
     logic        epoch;
   } entry_t;
@@ -103,6 +106,7 @@ module pmd_out_pack
 
   always_comb begin
     shift = out_shift_i[result_i.tag.epoch];
+    incoming.row_end = result_i.tag.row_end;
     incoming.view_last = result_i.tag.view_last;
     incoming.epoch = result_i.tag.epoch;
     for (int unsigned m = 0; m < MATERIALS; m++) begin
@@ -142,6 +146,7 @@ module pmd_out_pack
   emit_state_e   state_q;
   logic          out_valid_q;
   logic          out_last_q;
+  logic          out_row_end_q;
   logic          out_epoch_q;
   logic          view_flagged_q;  // some pixel of the view had a quality flag
   logic          out_free;
@@ -149,7 +154,7 @@ module pmd_out_pack
   logic          take_trailer;
   trailer_beat_t trailer;
 
-  assign out_free = !out_valid_q || m_axis_tready_i;
+  assign out_free = !out_valid_q || out_ready_i;
   assign take_pixel = (state_q == EMIT_PIXELS) && occupied_q[head_q] && out_free;
   assign take_trailer = (state_q == EMIT_TRAILER) && rec_valid_i && out_free;
   assign rec_ready_o = (state_q == EMIT_TRAILER) && out_free;
@@ -166,6 +171,7 @@ module pmd_out_pack
       view_flagged_q <= 1'b0;
       out_valid_q    <= 1'b0;
       out_last_q     <= 1'b0;
+      out_row_end_q  <= 1'b0;
       out_epoch_q    <= 1'b0;
     end else begin
       if (result_valid_i) begin
@@ -188,9 +194,10 @@ module pmd_out_pack
 
       if (take_pixel || take_trailer) begin
         out_valid_q <= 1'b1;
-        out_last_q  <= take_trailer;
-        out_epoch_q <= head_entry.epoch;
-      end else if (m_axis_tready_i) begin
+        out_last_q    <= take_trailer;
+        out_row_end_q <= take_pixel && head_entry.row_end;
+        out_epoch_q   <= head_entry.epoch;
+      end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
       end
     end
@@ -207,10 +214,12 @@ module pmd_out_pack
   end
 
   // OUTPUTS
-  assign m_axis_tdata_o = out_data_q;
-  assign m_axis_tlast_o = out_last_q;
-  assign m_axis_tvalid_o = out_valid_q;
-  assign pixel_done_o = out_valid_q && m_axis_tready_i && !out_last_q;
+  assign out_data_o = out_data_q;
+  assign out_last_o = out_last_q;
+  assign out_valid_o = out_valid_q;
+  assign out_row_end_o = out_row_end_q;
+  assign out_epoch_o = out_epoch_q;
+  assign pixel_done_o = out_valid_q && out_ready_i && !out_last_q;
   assign pixel_done_epoch_o = out_epoch_q;
   assign credit_return_o = pixel_done_o;
 
@@ -231,7 +240,7 @@ module pmd_out_pack
   logic view_ended_q;  // the last pixel beat sent ended its view
   logic trailer_beat;
 
-  assign trailer_beat = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
+  assign trailer_beat = out_valid_o && out_ready_i && out_last_o;
 
   always_ff @(posedge clk_i) begin
     if (result_valid_i) begin
@@ -266,14 +275,14 @@ module pmd_out_pack
     end
   end
 
-  assign out_pixel = pixel_beat_t'(m_axis_tdata_o[$bits(pixel_beat_t)-1:0]);
+  assign out_pixel = pixel_beat_t'(out_data_o[$bits(pixel_beat_t)-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trailers_owed_q <= '0;
     end else begin
       trailers_owed_q <= trailers_owed_q + 2'(rec_valid_i && rec_ready_o)
-          - 2'(m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o);
+          - 2'(trailer_beat);
     end
   end
 
@@ -286,28 +295,31 @@ module pmd_out_pack
       occupied_q
   ) + (out_valid_q && !out_last_q) <= DEPTH);
 
-  a_tvalid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o);
+  a_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o);
 
-  a_axis_hold :
+  a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o
-      && $stable(
-      m_axis_tdata_o
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
   ) && $stable(
-      m_axis_tlast_o
+      out_last_o
+  ) && $stable(
+      out_row_end_o
+  ) && $stable(
+      out_epoch_o
   ));
 
   a_record_makes_trailer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid_i && rec_ready_o |=> m_axis_tvalid_o && m_axis_tlast_o);
+    rec_valid_i && rec_ready_o |=> out_valid_o && out_last_o);
 
   a_one_trailer_per_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trailers_owed_q <= 2'd1);
 
   a_trailer_has_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && m_axis_tlast_o |-> trailers_owed_q == 2'd1);
+    out_valid_o && out_last_o |-> trailers_owed_q == 2'd1);
 
   a_pixel_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -328,8 +340,16 @@ module pmd_out_pack
 
   a_padded_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && !m_axis_tlast_o && out_pixel.flags[FLAG_PADDED]
+    out_valid_o && !out_last_o && out_pixel.flags[FLAG_PADDED]
       |-> out_pixel.flags == PADDED_FLAGS && out_pixel.material == '0);
+
+  a_row_end_at_view_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_last_o && out_view_last_q |-> out_row_end_o);
+
+  a_trailer_no_row_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && out_last_o |-> !out_row_end_o);
 `endif
 
 endmodule

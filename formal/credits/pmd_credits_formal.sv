@@ -23,7 +23,7 @@ module pmd_credits_formal
     input logic        [                 1:0][CFG.MATERIALS-1:0][OUT_SHIFT_W-1:0] out_shift_i,
     input logic                                                                   rec_valid_i,
     input logic        [          VIEW_W-1:0]                                     rec_view_i,
-    input logic                                                                   m_axis_tready_i,
+    input logic                                                                   out_ready_i,
     input logic                                                                   watch_i
 );
 
@@ -56,11 +56,13 @@ module pmd_credits_formal
   logic          [    LANE_W-1:0]      phase;
   logic                                result_valid;
   result_t                             result;
-  logic                                m_axis_tlast;
-  logic                                m_axis_tvalid;
+  logic                                out_last;
+  logic                                out_valid;
   // the packer's output data and departures are outside this proof
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [OUT_DATA_W-1:0]      m_axis_tdata;
+  logic          [OUT_DATA_W-1:0]      out_data;
+  logic                                out_row_end;
+  logic                                out_epoch;
   logic                                pixel_done;
   logic                                pixel_done_epoch;
   logic                                rec_ready;
@@ -71,7 +73,7 @@ module pmd_credits_formal
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                rec_valid;
-  logic                                m_axis_tready;
+  logic                                out_ready;
 
   pmd_distrib #(
       .CFG           (CFG),
@@ -129,10 +131,12 @@ module pmd_credits_formal
       .rec_ready_o       (rec_ready),
       .rec_data_i        ('{view: rec_view_i, received: '0, summary: '0}),
       .out_shift_i       (out_shift_i),
-      .m_axis_tdata_o    (m_axis_tdata),
-      .m_axis_tlast_o    (m_axis_tlast),
-      .m_axis_tvalid_o   (m_axis_tvalid),
-      .m_axis_tready_i   (m_axis_tready),
+      .out_data_o        (out_data),
+      .out_last_o        (out_last),
+      .out_valid_o       (out_valid),
+      .out_ready_i       (out_ready),
+      .out_row_end_o     (out_row_end),
+      .out_epoch_o       (out_epoch),
       .credit_return_o   (credit_return),
       .pixel_done_o      (pixel_done),
       .pixel_done_epoch_o(pixel_done_epoch)
@@ -180,7 +184,7 @@ module pmd_credits_formal
   logic               issue_fire;
 
   assign issue_fire = (issue != '0);
-  assign out_pixel  = m_axis_tvalid && !m_axis_tlast;
+  assign out_pixel  = out_valid && !out_last;
   assign in_buffer  = COUNT_W'($countones(u_out_pack.occupied_q)) + COUNT_W'(out_pixel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,10 +435,10 @@ module pmd_credits_formal
       || (u_out_pack.occupied_q != '0);
 
   if (PROGRESS || INPUT_WAIT) begin : g_progress
-    assign m_axis_tready = 1'b1;
+    assign out_ready = 1'b1;
     assign rec_valid = rec_valid_i || (rec_ready && later_pixel);
   end else begin : g_safety
-    assign m_axis_tready = m_axis_tready_i;
+    assign out_ready = out_ready_i;
     assign rec_valid = rec_valid_i;
   end
 

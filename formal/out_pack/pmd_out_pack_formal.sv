@@ -1,4 +1,4 @@
-// Formal harness: reorder buffer order, ownership, trailer placement and output hold.
+// Formal harness: reorder buffer order, ownership, trailer placement, row ends and output hold.
 module pmd_out_pack_formal
   import pmd_pkg::*;
 #(
@@ -12,6 +12,7 @@ module pmd_out_pack_formal
     input logic [pixel_width(CFG)-1:0] pixels_per_view_i,  // less one
     input logic                        track_i,
     input logic                        watch_i,
+    input logic                        row_end_i,
     input logic                        result_wanted_i,
     input logic [  seq_width(CFG)-1:0] result_seq_i,
     input logic [          FLAG_W-1:0] flags_i,
@@ -20,7 +21,7 @@ module pmd_out_pack_formal
     input logic [          VIEW_W-1:0] rec_view_i,
     input logic [                15:0] rec_received_i,
     input logic [       SUMMARY_W-1:0] rec_summary_i,
-    input logic                        m_axis_tready_i
+    input logic                        out_ready_i
 );
 
   // SIZES AND PAYLOADS
@@ -34,7 +35,9 @@ module pmd_out_pack_formal
   localparam int unsigned MARK_WATCHED = 0;
   localparam int unsigned MARK_LAST = 1;
   localparam int unsigned MARK_TRACKED = 2;
-  localparam int unsigned MARK_W = 3;
+  localparam int unsigned MARK_ROW_END = 3;
+  localparam int unsigned MARK_EPOCH = 4;
+  localparam int unsigned MARK_W = 5;
 
   // RESET
   // The solver takes this initial value as the first state, to hold reset in step 0.
@@ -58,9 +61,11 @@ module pmd_out_pack_formal
   logic                          rec_valid;
   logic                          rec_ready;
   view_record_t                  rec_data;
-  logic         [OUT_DATA_W-1:0] m_axis_tdata;
-  logic                          m_axis_tlast;
-  logic                          m_axis_tvalid;
+  logic         [OUT_DATA_W-1:0] out_data;
+  logic                          out_last;
+  logic                          out_valid;
+  logic                          out_row_end;
+  logic                          out_epoch;
   logic                          credit_return;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                          pixel_done;
@@ -80,10 +85,12 @@ module pmd_out_pack_formal
       .rec_ready_o       (rec_ready),
       .rec_data_i        (rec_data),
       .out_shift_i       ('0),
-      .m_axis_tdata_o    (m_axis_tdata),
-      .m_axis_tlast_o    (m_axis_tlast),
-      .m_axis_tvalid_o   (m_axis_tvalid),
-      .m_axis_tready_i   (m_axis_tready_i),
+      .out_data_o        (out_data),
+      .out_last_o        (out_last),
+      .out_valid_o       (out_valid),
+      .out_ready_i       (out_ready_i),
+      .out_row_end_o     (out_row_end),
+      .out_epoch_o       (out_epoch),
       .credit_return_o   (credit_return),
       .pixel_done_o      (pixel_done),
       .pixel_done_epoch_o(pixel_done_epoch)
@@ -91,7 +98,8 @@ module pmd_out_pack_formal
 
   // ISSUE SIDE
   // Pixels are issued in order under the distributor's credit rule. Each view has a free length
-  // from 1 to PIXELS_MAX. One pixel and one view of free choice are watched up to their output.
+  // from 1 to PIXELS_MAX, and each pixel a free row end. One pixel and one view of free choice are
+  // watched up to their output.
   logic [COUNT_W-1:0] credit_q;
   logic [  SEQ_W-1:0] issue_seq_q;
   logic [  PIX_W-1:0] position_q;
@@ -151,10 +159,17 @@ module pmd_out_pack_formal
   logic [ DEPTH-1:0] last_q;
   logic [ DEPTH-1:0] tracked_q;
   logic [ DEPTH-1:0] watched_q;
+  logic [ DEPTH-1:0] row_end_q;
   logic [MARK_W-1:0] mark;
 
   assign result_valid = result_wanted_i && pending_q[result_seq_i];
-  assign mark = {tracked_q[result_seq_i], last_q[result_seq_i], watched_q[result_seq_i]};
+  assign mark = {
+    epoch_i,
+    row_end_q[result_seq_i],
+    tracked_q[result_seq_i],
+    last_q[result_seq_i],
+    watched_q[result_seq_i]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,6 +177,7 @@ module pmd_out_pack_formal
       last_q    <= '0;
       tracked_q <= '0;
       watched_q <= '0;
+      row_end_q <= '0;
     end else begin
       if (result_valid) begin
         pending_q[result_seq_i] <= 1'b0;
@@ -171,6 +187,7 @@ module pmd_out_pack_formal
         last_q[issue_seq_q]    <= issue_last;
         tracked_q[issue_seq_q] <= issue_tracked;
         watched_q[issue_seq_q] <= issue_watched;
+        row_end_q[issue_seq_q] <= row_end_i;
       end
     end
   end
@@ -179,6 +196,7 @@ module pmd_out_pack_formal
   always_comb begin
     result = '0;
     result.tag.seq = result_seq_i;
+    result.tag.row_end = row_end_q[result_seq_i];
     result.tag.view_last = last_q[result_seq_i];
     result.tag.epoch = epoch_i;
     result.tag.flags = flags_i;
@@ -206,12 +224,14 @@ module pmd_out_pack_formal
   logic                  hold_q;
   logic [OUT_DATA_W-1:0] hold_data_q;
   logic                  hold_last_q;
+  logic                  hold_row_end_q;
+  logic                  hold_epoch_q;
   logic [   COUNT_W-1:0] stored_q;  // results in the buffer or the output register
 
-  assign beat = m_axis_tvalid && m_axis_tready_i;
-  assign pixel_beat = beat && !m_axis_tlast;
-  assign trailer_beat = beat && m_axis_tlast;
-  assign beat_mark = m_axis_tdata[MARK_W-1:0];
+  assign beat = out_valid && out_ready_i;
+  assign pixel_beat = beat && !out_last;
+  assign trailer_beat = beat && out_last;
+  assign beat_mark = out_data[MARK_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,12 +246,16 @@ module pmd_out_pack_formal
       hold_q            <= 1'b0;
       hold_data_q       <= '0;
       hold_last_q       <= 1'b0;
+      hold_row_end_q    <= 1'b0;
+      hold_epoch_q      <= 1'b0;
       stored_q          <= '0;
     end else begin
-      hold_q      <= m_axis_tvalid && !m_axis_tready_i;
-      hold_data_q <= m_axis_tdata;
-      hold_last_q <= m_axis_tlast;
-      stored_q    <= stored_q + COUNT_W'(result_valid) - COUNT_W'(pixel_beat);
+      hold_q         <= out_valid && !out_ready_i;
+      hold_data_q    <= out_data;
+      hold_last_q    <= out_last;
+      hold_row_end_q <= out_row_end;
+      hold_epoch_q   <= out_epoch;
+      stored_q       <= stored_q + COUNT_W'(result_valid) - COUNT_W'(pixel_beat);
       if (issue && issue_watched) begin
         watching_q <= 1'b1;
         ahead_q    <= COUNT_W'(DEPTH) - credit_q - COUNT_W'(pixel_beat);
@@ -279,7 +303,7 @@ module pmd_out_pack_formal
 
   assign out_pixel = u_out_pack.out_valid_q && !u_out_pack.out_last_q;
   assign out_trailer = u_out_pack.out_valid_q && u_out_pack.out_last_q;
-  assign out_mark = m_axis_tdata[MARK_W-1:0];
+  assign out_mark = out_data[MARK_W-1:0];
   assign untaken = COUNT_W'(DEPTH) - credit_q - COUNT_W'(out_pixel);
   assign occupied = u_out_pack.occupied_q;
 
@@ -310,12 +334,18 @@ module pmd_out_pack_formal
         assert (!(pending_q[s] && occupied[s]));
         if (occupied[s]) begin
           assert (u_out_pack.entry_q[s].view_last == last_q[s]);
-          assert (u_out_pack.entry_q[s].beat.material[0]
-              == OUT_W'({tracked_q[s], last_q[s], watched_q[s]}));
+          assert (u_out_pack.entry_q[s].row_end == row_end_q[s]);
+          assert (u_out_pack.entry_q[s].beat.material[0] == OUT_W'({
+              u_out_pack.entry_q[s].epoch, row_end_q[s], tracked_q[s], last_q[s], watched_q[s]}));
         end
       end
       if (out_pixel) begin
-        assert (m_axis_tdata[OUT_W-1:MARK_W] == '0);
+        assert (out_data[OUT_W-1:MARK_W] == '0);
+        assert (out_row_end == out_mark[MARK_ROW_END]);
+        assert (out_epoch == out_mark[MARK_EPOCH]);
+      end
+      if (out_trailer) begin
+        assert (!out_row_end);
       end
 
       // output state
@@ -323,8 +353,8 @@ module pmd_out_pack_formal
       if (out_trailer) begin
         assert (after_last_q);
         assert (!trailer_next);
-        assert (m_axis_tdata[VIEW_W-1:0] == record_view_q);
-        assert (m_axis_tdata[VIEW_W+15:VIEW_W] == record_received_q);
+        assert (out_data[VIEW_W-1:0] == record_view_q);
+        assert (out_data[VIEW_W+15:VIEW_W] == record_received_q);
       end
       if (out_pixel) begin
         assert (!after_last_q);
@@ -394,19 +424,22 @@ module pmd_out_pack_formal
         assert (stored_q != '0);
         assert (beat_mark[MARK_WATCHED] == (watching_q && ahead_q == '0));
         assert (!after_last_q);
-        assert (m_axis_tdata[OUT_W-1:MARK_W] == '0);
+        assert (out_data[OUT_W-1:MARK_W] == '0);
+        assert (out_row_end == beat_mark[MARK_ROW_END]);
+        assert (out_epoch == beat_mark[MARK_EPOCH]);
       end
 
       // a trailer follows the last pixel of its view, with its own record
       if (trailer_beat) begin
         assert (after_last_q);
-        assert (m_axis_tdata[VIEW_W-1:0] == record_view_q);
-        assert (m_axis_tdata[VIEW_W+15:VIEW_W] == record_received_q);
+        assert (!out_row_end);
+        assert (out_data[VIEW_W-1:0] == record_view_q);
+        assert (out_data[VIEW_W+15:VIEW_W] == record_received_q);
         if (after_tracked_q) begin
           assert (tracked_beats_q == (PIX_W + 1)'(tracked_length_q) + 1'b1);
         end
       end
-      if (m_axis_tvalid && m_axis_tlast) begin
+      if (out_valid && out_last) begin
         assert (record_owed_q);
       end
       if (rec_valid && rec_ready) begin
@@ -415,9 +448,11 @@ module pmd_out_pack_formal
 
       // output held under backpressure
       if (hold_q) begin
-        assert (m_axis_tvalid);
-        assert (m_axis_tdata == hold_data_q);
-        assert (m_axis_tlast == hold_last_q);
+        assert (out_valid);
+        assert (out_data == hold_data_q);
+        assert (out_last == hold_last_q);
+        assert (out_row_end == hold_row_end_q);
+        assert (out_epoch == hold_epoch_q);
       end
     end
   end
