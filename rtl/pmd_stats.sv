@@ -1,4 +1,4 @@
-// Event counters and per-view statistics taken from the output stream.
+// Event counters and per-view statistics taken from the plain beats at the compressor's input.
 module pmd_stats
   import pmd_pkg::*;
 #(
@@ -10,10 +10,12 @@ module pmd_stats
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // output beats
+    // plain beats taken by the compressor
     input logic                           beat_i,
     input logic                           beat_last_i,
     input logic [out_data_width(CFG)-1:0] beat_data_i,
+
+    input logic [pixel_width(CFG):0] pixels_sent_i,  // pixels counted into PIXEL_COUNT
 
     // ingress events
     input logic ev_view_i,
@@ -36,6 +38,7 @@ module pmd_stats
   localparam int unsigned FLAG_COUNT = FLAG_CLIPPED + 1;
   localparam int unsigned BEAT_COUNT_W = pixel_width(CFG) + 1;  // up to PIXELS_MAX beats a view
   localparam int unsigned COUNTERS = 6;
+  localparam int unsigned PIXEL_COUNTER = 5;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned RECEIVED_LSB = VIEW_W;
   localparam int unsigned RECEIVED_W = 16;
@@ -58,18 +61,27 @@ module pmd_stats
   assign padded = flags[FLAG_PADDED];
 
   // EVENT COUNTERS
-  logic [COUNTERS-1:0]                events;
-  logic [COUNTERS-1:0][COUNTER_W-1:0] counters_q;
+  logic [PIXEL_COUNTER-1:0]           events;
+  logic [     COUNTERS-1:0][COUNTER_W-1:0] counters_q;
 
-  assign events = {pixel_beat, ev_truncated_i, ev_gap_i, ev_cut_i, ev_orphan_i, ev_view_i};
+  assign events = {ev_truncated_i, ev_gap_i, ev_cut_i, ev_orphan_i, ev_view_i};
 
-  for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
+  for (genvar k = 0; k < PIXEL_COUNTER; k++) begin : g_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counters_q[k] <= '0;
       end else if (events[k]) begin
         counters_q[k] <= counters_q[k] + COUNTER_W'(1);
       end
+    end
+  end
+
+  // PIXEL_COUNT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_q[PIXEL_COUNTER] <= '0;
+    end else if (pixels_sent_i != '0) begin
+      counters_q[PIXEL_COUNTER] <= counters_q[PIXEL_COUNTER] + COUNTER_W'(pixels_sent_i);
     end
   end
 
@@ -150,7 +162,16 @@ module pmd_stats
 `ifndef SYNTHESIS
   a_beat_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(beat_i))
-  else $error("output beat strobe unknown");
+  else $error("plain beat strobe unknown");
+
+  a_pixels_sent_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pixels_sent_i))
+  else $error("pixels sent unknown");
+
+  a_pixels_sent_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pixels_sent_i <= (BEAT_COUNT_W)'(CFG.PIXELS_MAX))
+  else $error("more pixels sent at one edge than PIXELS_MAX");
 
   for (genvar f = 0; f < FLAG_COUNT; f++) begin : g_flag_check
     a_flag_count_bound :
