@@ -45,6 +45,8 @@
 #define PMD_REG_STAT_MAX(m)         (0x360u + 4u * (unsigned)(m))
 #define PMD_REG_DRIFT_OFFSET(b)     (0x380u + 4u * (unsigned)(b))
 #define PMD_REG_DRIFT_ESTIMATE(b)   (0x3A0u + 4u * (unsigned)(b))
+#define PMD_REG_COMPRESS_VIEW       0x3C0u
+#define PMD_REG_COMPRESS_LENGTH     0x3C4u
 
 /* Highest material count that the OUT_SHIFT, STAT_MIN and STAT_MAX windows hold */
 #define PMD_MATERIALS_LIMIT         8u
@@ -115,7 +117,8 @@
 #define PMD_MODES_PILEUP            (1u << 1)
 #define PMD_MODES_BINNING           (1u << 2)
 #define PMD_MODES_DRIFT             (1u << 3)
-#define PMD_MODES_MASK              0x0000000Fu
+#define PMD_MODES_COMPRESS          (1u << 4)
+#define PMD_MODES_MASK              0x0000001Fu
 
 /* DRIFT, reference columns at each row end and the update shift, each 0 to 15 */
 #define PMD_DRIFT_LEFT_SHIFT        0u
@@ -220,5 +223,6 @@
 #define PMD_SUMMARY_NEW_CALIBRATION (1u << 4)
 #define PMD_SUMMARY_PIXEL_FLAGS     (1u << 5)
 #define PMD_SUMMARY_ROW_WIDE        (1u << 6)
+#define PMD_SUMMARY_COMPRESSED      (1u << 7)
 
 #endif /* PMD_REGS_H */

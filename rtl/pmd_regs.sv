@@ -78,6 +78,10 @@ module pmd_regs
     input logic [CFG.BINS-1:0][DRIFT_ESTIMATE_W-1:0] drift_estimate_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // compression status
+    input logic [     VIEW_W-1:0] compress_view_i,
+    input logic [VIEW_BITS_W-1:0] compress_length_i,
+
     output logic irq_o
 );
 
@@ -292,6 +296,8 @@ module pmd_regs
       REG_PIXEL_COUNT: current = counters_i[5];
       REG_STAT_VIEW: current = stat_view_i;
       REG_STAT_SUMMARY: current = stat_summary_i;
+      REG_COMPRESS_VIEW: current = compress_view_i;
+      REG_COMPRESS_LENGTH: current = compress_length_i;
       default: begin
         mapped = 1'b0;
         for (int unsigned m = 0; m < MATERIALS; m++) begin
@@ -649,6 +655,30 @@ module pmd_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first && (offset_window || estimate_window) && (pwrite_i || !status_bin_mapped) |=> pslverr_o)
   else $error("drift status write or read past BINS accepted");
+
+  // MODES
+  modes_fields_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && !pwrite_i && (address == REG_MODES || address == REG_ACTIVE_MODES) |=>
+      prdata_o[APB_DATA_W-1:MODE_W] == '0)
+  else $error("MODES or ACTIVE_MODES reads bits outside its fields");
+
+  // COMPRESSION STATUS
+  logic compress_window;
+
+  assign compress_window = address == REG_COMPRESS_VIEW || address == REG_COMPRESS_LENGTH;
+
+  compress_status_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && !pwrite_i && compress_window |=> !pslverr_o && prdata_o == $past(
+      address == REG_COMPRESS_VIEW ? compress_view_i : compress_length_i
+  ))
+  else $error("compression status read %h", prdata_o);
+
+  compress_status_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first && pwrite_i && compress_window |=> pslverr_o)
+  else $error("write to compression status accepted");
 
   drift_fields_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
