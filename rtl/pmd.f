@@ -20,6 +20,7 @@ rtl/pmd_coef_store.sv
 rtl/pmd_horner_lane.sv
 rtl/pmd_horner_array.sv
 rtl/pmd_out_pack.sv
+rtl/pmd_compress.sv
 rtl/pmd_crc32.sv
 rtl/pmd_cal_fetch.sv
 rtl/pmd_cal_groups.sv

@@ -158,6 +158,16 @@ module pmd_top
   logic                                                               result_valid;
   result_t                                                            result;
 
+  logic                                                               pack_valid;
+  logic                                                               pack_ready;
+  logic            [out_data_width(CFG)-1:0]                          pack_data;
+  logic                                                               pack_last;
+  logic                                                               pack_row_end;
+  logic                                                               pack_epoch;
+  logic            [     PIX_W:0]                                     pixels_sent;
+  logic            [    VIEW_W-1:0]                                   compress_view;
+  logic            [VIEW_BITS_W-1:0]                                  compress_length;
+
   logic                                                               pixel_done;
   logic                                                               pixel_done_epoch;
 
@@ -449,13 +459,41 @@ module pmd_top
       .rec_ready_o       (record_ready),
       .rec_data_i        (record),
       .out_shift_i       (out_shift),
-      .m_axis_tdata_o    (m_axis_tdata),
-      .m_axis_tlast_o    (m_axis_tlast),
-      .m_axis_tvalid_o   (m_axis_tvalid),
-      .m_axis_tready_i   (m_axis_tready),
+      .out_data_o        (pack_data),
+      .out_last_o        (pack_last),
+      .out_valid_o       (pack_valid),
+      .out_ready_i       (pack_ready),
+      .out_row_end_o     (pack_row_end),
+      .out_epoch_o       (pack_epoch),
       .credit_return_o   (credit_return),
       .pixel_done_o      (pixel_done),
       .pixel_done_epoch_o(pixel_done_epoch)
+  );
+
+  // SINOGRAM COMPRESSOR
+  logic [1:0] compress;
+
+  assign compress = {params[1].modes[MODE_COMPRESS], params[0].modes[MODE_COMPRESS]};
+
+  pmd_compress #(
+      .CFG(CFG)
+  ) u_compress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .in_valid_i       (pack_valid),
+      .in_ready_o       (pack_ready),
+      .in_data_i        (pack_data),
+      .in_last_i        (pack_last),
+      .in_row_end_i     (pack_row_end),
+      .in_epoch_i       (pack_epoch),
+      .compress_i       (compress),
+      .m_axis_tdata_o   (m_axis_tdata),
+      .m_axis_tlast_o   (m_axis_tlast),
+      .m_axis_tvalid_o  (m_axis_tvalid),
+      .m_axis_tready_i  (m_axis_tready),
+      .pixels_sent_o    (pixels_sent),
+      .compress_view_o  (compress_view),
+      .compress_length_o(compress_length)
   );
 
   // CALIBRATION LOADER
@@ -562,9 +600,10 @@ module pmd_top
   ) u_stats (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .beat_i           (m_axis_tvalid & m_axis_tready),
-      .beat_last_i      (m_axis_tlast),
-      .beat_data_i      (m_axis_tdata),
+      .beat_i           (pack_valid & pack_ready),
+      .beat_last_i      (pack_last),
+      .beat_data_i      (pack_data),
+      .pixels_sent_i    (pixels_sent),
       .ev_view_i        (ev_view),
       .ev_orphan_i      (ev_orphan),
       .ev_cut_i         (ev_cut),
@@ -635,20 +674,22 @@ module pmd_top
       .stat_max_i        (stat_max),
       .drift_offset_i    (drift_offset),
       .drift_estimate_i  (drift_estimate),
+      .compress_view_i   (compress_view),
+      .compress_length_i (compress_length),
       .irq_o             (irq_o)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Issue to output beat with the output never held, from the slowest lane, one trailer and
-  // one beat for each credit ahead. The record of a view is present by then, because the next
+  // Issue to the packer's output handshake with that output never held, from the slowest lane,
+  // one trailer and one beat for each credit ahead. The record of a view is present by then, because the next
   // header has closed the view before any of its pixels is issued.
   localparam int unsigned FETCH_MAX = 32'(times(rows(CFG), LANES));
   localparam int unsigned PROGRESS_BOUND = FETCH_MAX + (LANES << 2) + COEF_LATENCY + 7;
 
   logic [$clog2(LANES + LANES + 1)-1:0] lane_pixels_q;  // issued, result not yet at the packer
   logic [31:0] cycle_q;
-  logic [31:0] stall_cycle_q;  // last cycle with the output held
+  logic [31:0] stall_cycle_q;  // last cycle with the packer's output held
   logic stalled_q;
   logic [(LANES + LANES)-1:0][31:0] issue_cycle_q;
   logic [SEQ_W-1:0] issued_q;
@@ -678,7 +719,7 @@ module pmd_top
         lane_pixels_q <= lane_pixels_q - 1'b1;
       end
       cycle_q <= cycle_q + 1'b1;
-      if (m_axis_tvalid && !m_axis_tready) begin
+      if (pack_valid && !pack_ready) begin
         stall_cycle_q <= cycle_q;
         stalled_q     <= 1'b1;
       end
@@ -695,15 +736,16 @@ module pmd_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
       32'(u_distrib.credit_q) + 32'(lane_pixels_q) + $countones(
       u_out_pack.occupied_q
-  ) + 32'(m_axis_tvalid && !m_axis_tlast) == LANES + LANES);
+  ) + 32'(pack_valid && !pack_last) == LANES + LANES);
 
   pixel_progress :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_issue)
       |-> cycle_q - oldest_issue <= PROGRESS_BOUND);
 
-  // Distributor input to output beat, the sum of the distributor's input-to-issue bound and the
-  // issue-to-beat bound above, with the output never held from the input handshake on.
+  // Distributor input to the packer's output handshake, the sum of the distributor's
+  // input-to-issue bound and the issue-to-beat bound above, with the packer's output never held
+  // from the input handshake on.
   localparam int unsigned ENTERED_DEPTH = LANES << 2;  // holds the queue and every credit
 
   logic [ENTERED_DEPTH-1:0][31:0] input_cycle_q;
@@ -741,8 +783,8 @@ module pmd_top
   // IN-FLIGHT ACCOUNTING
   // The counts of each epoch are split where the pixels are: handed to the count-rate
   // corrector and not yet taken by the binning unit, taken and not yet in a formed beat, and
-  // beats past the binning unit before their output beat. A block absorbs its members that are
-  // pixels of the view, 1 - merge_delta of them, so the view sequencer's count is the sum.
+  // beats past the binning unit that have not left the packer. A block absorbs its members that
+  // are pixels of the view, 1 - merge_delta of them, so the view sequencer's count is the sum.
   logic raw_take;
   logic window_take;
   logic block_take;
