@@ -918,6 +918,140 @@ module pmd_top
       view_pixels_q.size() != 0 && view_absorbed == int'(view_pixels_q[0]))
   else $error("view left with %0d pixels absorbed", view_absorbed);
 
+  // COMPRESSOR PORTS
+  // Each view's mode is that of its epoch at its first beat from the packer. A view without
+  // compression leaves m_axis exactly as the packer gave it, and a compressed view's trailer is
+  // its plain trailer with COMPRESSED set, after data beats that end in the view field.
+  localparam int unsigned AXIS_W = out_data_width(CFG);
+  localparam int unsigned COMPRESSED_BIT = VIEW_W + 16 + SUM_COMPRESSED;
+  localparam int unsigned FIELD_W = VIEW_FIELD_W / 2;
+  localparam longint unsigned FIELD_BITS = 64'(VIEW_FIELD_W);
+  localparam longint unsigned BEAT_BITS = 64'(AXIS_W);
+
+  typedef struct packed {
+    logic [AXIS_W-1:0]  data;
+    logic               last;
+    logic [FIELD_W-1:0] first_row;  // view field of a compressed trailer
+    logic [FIELD_W-1:0] pixels;
+  } expected_beat_t;
+
+  logic                    pack_take;
+  logic                    axis_take;
+  logic                    view_open_q;  // first beat of the view at the packer's output taken
+  logic                    view_compressed_q;
+  logic                    view_compressed;
+  int                      view_beats_q;  // pixel beats of that view taken
+  int                      view_first_row_q;  // pixels up to its first row end, 0 before it
+  int                      expected_pixels_sent;
+  logic                    view_modes_q[$];  // mode of each view from its first beat to its trailer
+  expected_beat_t          expected_q[$];  // plain beats and compressed trailers still to leave
+  logic                    head_compressed;  // mode of the view at the head of m_axis
+  logic                    compressed_trailer;
+  int                      data_beats_q;  // data beats of the compressed view on m_axis
+  logic [VIEW_FIELD_W-1:0] field_q;  // top bits of its last data beat
+  int                      sent_beats_q;  // data beats of the last compressed view sent
+
+  assign pack_take = pack_valid && pack_ready;
+  assign axis_take = m_axis_tvalid && m_axis_tready;
+  assign view_compressed = view_open_q ? view_compressed_q : compress[pack_epoch];
+  assign compressed_trailer = axis_take && m_axis_tlast && head_compressed;
+
+  always_comb begin
+    head_compressed = (view_modes_q.size() != 0) && view_modes_q[0];
+    expected_pixels_sent = 0;
+    if (pack_take && !view_compressed && !pack_last) begin
+      expected_pixels_sent = 1;
+    end else if (pack_take && view_compressed && pack_last) begin
+      expected_pixels_sent = view_beats_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      view_open_q       <= 1'b0;
+      view_compressed_q <= 1'b0;
+      view_beats_q      <= 0;
+      view_first_row_q  <= 0;
+      data_beats_q      <= 0;
+      field_q           <= '0;
+      sent_beats_q      <= 0;
+      view_modes_q.delete();
+      expected_q.delete();
+    end else begin
+      if (pack_take) begin
+        view_open_q       <= !pack_last;
+        view_compressed_q <= view_compressed;
+        view_beats_q      <= pack_last ? 0 : view_beats_q + 1;
+        if (pack_last) begin
+          view_first_row_q <= 0;
+        end else if (pack_row_end && view_first_row_q == 0) begin
+          view_first_row_q <= view_beats_q + 1;
+        end
+        if (!view_open_q) begin
+          view_modes_q.push_back(view_compressed);
+        end
+        if (!view_compressed || pack_last) begin
+          expected_q.push_back('{
+              data: pack_data | (AXIS_W'(view_compressed) << COMPRESSED_BIT),
+              last: pack_last,
+              first_row: FIELD_W'(view_first_row_q),
+              pixels: FIELD_W'(view_beats_q)
+          });
+        end
+      end
+
+      if (axis_take && view_modes_q.size() != 0) begin
+        if (head_compressed && !m_axis_tlast) begin
+          data_beats_q <= data_beats_q + 1;
+          field_q      <= m_axis_tdata[AXIS_W-1-:VIEW_FIELD_W];
+        end else if (expected_q.size() != 0) begin
+          void'(expected_q.pop_front());
+        end
+        if (m_axis_tlast) begin
+          data_beats_q <= 0;
+          void'(view_modes_q.pop_front());
+        end
+        if (compressed_trailer) begin
+          sent_beats_q <= data_beats_q;
+        end
+      end
+    end
+  end
+
+  plain_trailer_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      pack_valid && pack_last |-> !pack_data[COMPRESSED_BIT])
+  else $error("trailer from the packer with COMPRESSED set");
+
+  pixels_sent_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_n) int'(pixels_sent) == expected_pixels_sent)
+  else $error("%0d pixels sent, %0d expected", pixels_sent, expected_pixels_sent);
+
+  axis_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      axis_take |-> view_modes_q.size() != 0 && ((head_compressed && !m_axis_tlast) ||
+      (expected_q.size() != 0 && m_axis_tdata == expected_q[0].data &&
+      m_axis_tlast == expected_q[0].last)))
+  else $error("m_axis beat %h (last %0d) not the one expected", m_axis_tdata, m_axis_tlast);
+
+  view_field_of_view :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      compressed_trailer |-> data_beats_q != 0 && expected_q.size() != 0 &&
+      field_q == {expected_q[0].first_row, expected_q[0].pixels})
+  else $error("view field %h after %0d data beats", field_q, data_beats_q);
+
+  compress_status_update :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      compressed_trailer |=> compress_view == $past(m_axis_tdata[VIEW_W-1:0]) &&
+      64'(compress_length) + FIELD_BITS + BEAT_BITS > 64'(sent_beats_q) * BEAT_BITS &&
+      64'(compress_length) + FIELD_BITS <= 64'(sent_beats_q) * BEAT_BITS)
+  else $error("COMPRESS_LENGTH %0d after %0d data beats", compress_length, sent_beats_q);
+
+  compress_status_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !compressed_trailer |=> $stable(compress_view) && $stable(compress_length))
+  else $error("compression status changed without a compressed trailer");
+
   // TABLE OWNERSHIP
   function automatic logic select_of(pmd_select_t selects, pmd_table_e table_id);
     unique case (table_id)
