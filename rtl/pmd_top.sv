@@ -1128,12 +1128,13 @@ module pmd_top
   else $error("view's first beat carries drift clear %0d", block_pixel.drift_clear);
 
   // PASS DELAY
-  // A pixel of a view with every mode off that enters the empty neighbour unit, with no pixel
-  // and no block still to form in the binning unit, is offered to the log unit exactly
-  // LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered, so the
-  // delay is counted to TVALID. The binning unit numbers its beats again, so the tag's sequence
-  // number is not compared.
+  // A pixel of a view with every mode but compression off that enters the empty neighbour unit,
+  // with no pixel and no block still to form in the binning unit, is offered to the log unit
+  // exactly LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered,
+  // so the delay is counted to TVALID. The binning unit numbers its beats again, so the tag's
+  // sequence number is not compared.
   localparam int unsigned LOG_PASS_DELAY = 3;
+  localparam logic [MODE_W-1:0] FRONT_MODES = ~(MODE_W'(1) << MODE_COMPRESS);
 
   logic corr_take;
   int   window_inside_q;  // pixels in the neighbour unit
@@ -1150,8 +1151,8 @@ module pmd_top
 
   log_pass_delay_exact :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      corr_take && params[corr_pixel.tag.epoch].modes == '0 && window_inside_q == 0 &&
-      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
+      corr_take && (params[corr_pixel.tag.epoch].modes & FRONT_MODES) == '0 &&
+      window_inside_q == 0 && g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
       g_epoch_flight[0].owed_q == 0 && g_epoch_flight[1].owed_q == 0 |->
       ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
       block_pixel.tag.index == $past(
