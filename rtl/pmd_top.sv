@@ -1038,7 +1038,7 @@ module pmd_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
       compressed_trailer |-> data_beats_q != 0 && expected_q.size() != 0 &&
       field_q == {expected_q[0].first_row, expected_q[0].pixels})
-  else $error("view field %h after %0d data beats", field_q, data_beats_q);
+  else $error("view field %h does not match the view", field_q);
 
   compress_status_update :
   assert property (@(posedge clk_i) disable iff (!rst_n)
