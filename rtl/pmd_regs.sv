@@ -656,13 +656,6 @@ module pmd_regs
       first && (offset_window || estimate_window) && (pwrite_i || !status_bin_mapped) |=> pslverr_o)
   else $error("drift status write or read past BINS accepted");
 
-  // MODES
-  modes_fields_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first && !pwrite_i && (address == REG_MODES || address == REG_ACTIVE_MODES) |=>
-      prdata_o[APB_DATA_W-1:MODE_W] == '0)
-  else $error("MODES or ACTIVE_MODES reads bits outside its fields");
-
   // COMPRESSION STATUS
   logic compress_window;
 

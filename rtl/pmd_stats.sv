@@ -61,7 +61,7 @@ module pmd_stats
   assign padded = flags[FLAG_PADDED];
 
   // EVENT COUNTERS
-  logic [PIXEL_COUNTER-1:0]           events;
+  logic [PIXEL_COUNTER-1:0]                events;
   logic [     COUNTERS-1:0][COUNTER_W-1:0] counters_q;
 
   assign events = {ev_truncated_i, ev_gap_i, ev_cut_i, ev_orphan_i, ev_view_i};
@@ -170,7 +170,7 @@ module pmd_stats
 
   a_pixels_sent_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pixels_sent_i <= (BEAT_COUNT_W)'(CFG.PIXELS_MAX))
+                   pixels_sent_i <= BEAT_COUNT_W'(CFG.PIXELS_MAX))
   else $error("more pixels sent at one edge than PIXELS_MAX");
 
   for (genvar f = 0; f < FLAG_COUNT; f++) begin : g_flag_check
