@@ -682,8 +682,8 @@ module pmd_top
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Issue to the packer's output handshake with that output never held, from the slowest lane,
-  // one trailer and one beat for each credit ahead. The record of a view is present by then, because the next
-  // header has closed the view before any of its pixels is issued.
+  // one trailer and one beat for each credit ahead. The record of a view is present by then,
+  // because the next header has closed the view before any of its pixels is issued.
   localparam int unsigned FETCH_MAX = 32'(times(rows(CFG), LANES));
   localparam int unsigned PROGRESS_BOUND = FETCH_MAX + (LANES << 2) + COEF_LATENCY + 7;
 
