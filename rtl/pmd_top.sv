@@ -158,6 +158,16 @@ module pmd_top
   logic                                                               result_valid;
   result_t                                                            result;
 
+  logic                                                               pack_valid;
+  logic                                                               pack_ready;
+  logic            [out_data_width(CFG)-1:0]                          pack_data;
+  logic                                                               pack_last;
+  logic                                                               pack_row_end;
+  logic                                                               pack_epoch;
+  logic            [     PIX_W:0]                                     pixels_sent;
+  logic            [    VIEW_W-1:0]                                   compress_view;
+  logic            [VIEW_BITS_W-1:0]                                  compress_length;
+
   logic                                                               pixel_done;
   logic                                                               pixel_done_epoch;
 
@@ -449,13 +459,41 @@ module pmd_top
       .rec_ready_o       (record_ready),
       .rec_data_i        (record),
       .out_shift_i       (out_shift),
-      .m_axis_tdata_o    (m_axis_tdata),
-      .m_axis_tlast_o    (m_axis_tlast),
-      .m_axis_tvalid_o   (m_axis_tvalid),
-      .m_axis_tready_i   (m_axis_tready),
+      .out_data_o        (pack_data),
+      .out_last_o        (pack_last),
+      .out_valid_o       (pack_valid),
+      .out_ready_i       (pack_ready),
+      .out_row_end_o     (pack_row_end),
+      .out_epoch_o       (pack_epoch),
       .credit_return_o   (credit_return),
       .pixel_done_o      (pixel_done),
       .pixel_done_epoch_o(pixel_done_epoch)
+  );
+
+  // SINOGRAM COMPRESSOR
+  logic [1:0] compress;
+
+  assign compress = {params[1].modes[MODE_COMPRESS], params[0].modes[MODE_COMPRESS]};
+
+  pmd_compress #(
+      .CFG(CFG)
+  ) u_compress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .in_valid_i       (pack_valid),
+      .in_ready_o       (pack_ready),
+      .in_data_i        (pack_data),
+      .in_last_i        (pack_last),
+      .in_row_end_i     (pack_row_end),
+      .in_epoch_i       (pack_epoch),
+      .compress_i       (compress),
+      .m_axis_tdata_o   (m_axis_tdata),
+      .m_axis_tlast_o   (m_axis_tlast),
+      .m_axis_tvalid_o  (m_axis_tvalid),
+      .m_axis_tready_i  (m_axis_tready),
+      .pixels_sent_o    (pixels_sent),
+      .compress_view_o  (compress_view),
+      .compress_length_o(compress_length)
   );
 
   // CALIBRATION LOADER
@@ -562,9 +600,10 @@ module pmd_top
   ) u_stats (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .beat_i           (m_axis_tvalid & m_axis_tready),
-      .beat_last_i      (m_axis_tlast),
-      .beat_data_i      (m_axis_tdata),
+      .beat_i           (pack_valid & pack_ready),
+      .beat_last_i      (pack_last),
+      .beat_data_i      (pack_data),
+      .pixels_sent_i    (pixels_sent),
       .ev_view_i        (ev_view),
       .ev_orphan_i      (ev_orphan),
       .ev_cut_i         (ev_cut),
@@ -635,20 +674,22 @@ module pmd_top
       .stat_max_i        (stat_max),
       .drift_offset_i    (drift_offset),
       .drift_estimate_i  (drift_estimate),
+      .compress_view_i   (compress_view),
+      .compress_length_i (compress_length),
       .irq_o             (irq_o)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Issue to output beat with the output never held, from the slowest lane, one trailer and
-  // one beat for each credit ahead. The record of a view is present by then, because the next
-  // header has closed the view before any of its pixels is issued.
+  // Issue to the packer's output handshake with that output never held, from the slowest lane,
+  // one trailer and one beat for each credit ahead. The record of a view is present by then,
+  // because the next header has closed the view before any of its pixels is issued.
   localparam int unsigned FETCH_MAX = 32'(times(rows(CFG), LANES));
   localparam int unsigned PROGRESS_BOUND = FETCH_MAX + (LANES << 2) + COEF_LATENCY + 7;
 
   logic [$clog2(LANES + LANES + 1)-1:0] lane_pixels_q;  // issued, result not yet at the packer
   logic [31:0] cycle_q;
-  logic [31:0] stall_cycle_q;  // last cycle with the output held
+  logic [31:0] stall_cycle_q;  // last cycle with the packer's output held
   logic stalled_q;
   logic [(LANES + LANES)-1:0][31:0] issue_cycle_q;
   logic [SEQ_W-1:0] issued_q;
@@ -678,7 +719,7 @@ module pmd_top
         lane_pixels_q <= lane_pixels_q - 1'b1;
       end
       cycle_q <= cycle_q + 1'b1;
-      if (m_axis_tvalid && !m_axis_tready) begin
+      if (pack_valid && !pack_ready) begin
         stall_cycle_q <= cycle_q;
         stalled_q     <= 1'b1;
       end
@@ -695,15 +736,16 @@ module pmd_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
       32'(u_distrib.credit_q) + 32'(lane_pixels_q) + $countones(
       u_out_pack.occupied_q
-  ) + 32'(m_axis_tvalid && !m_axis_tlast) == LANES + LANES);
+  ) + 32'(pack_valid && !pack_last) == LANES + LANES);
 
   pixel_progress :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pixel_done && !(stalled_q && stall_cycle_q >= oldest_issue)
       |-> cycle_q - oldest_issue <= PROGRESS_BOUND);
 
-  // Distributor input to output beat, the sum of the distributor's input-to-issue bound and the
-  // issue-to-beat bound above, with the output never held from the input handshake on.
+  // Distributor input to the packer's output handshake, the sum of the distributor's
+  // input-to-issue bound and the issue-to-beat bound above, with the packer's output never held
+  // from the input handshake on.
   localparam int unsigned ENTERED_DEPTH = LANES << 2;  // holds the queue and every credit
 
   logic [ENTERED_DEPTH-1:0][31:0] input_cycle_q;
@@ -741,8 +783,8 @@ module pmd_top
   // IN-FLIGHT ACCOUNTING
   // The counts of each epoch are split where the pixels are: handed to the count-rate
   // corrector and not yet taken by the binning unit, taken and not yet in a formed beat, and
-  // beats past the binning unit before their output beat. A block absorbs its members that are
-  // pixels of the view, 1 - merge_delta of them, so the view sequencer's count is the sum.
+  // beats past the binning unit that have not left the packer. A block absorbs its members that
+  // are pixels of the view, 1 - merge_delta of them, so the view sequencer's count is the sum.
   logic raw_take;
   logic window_take;
   logic block_take;
@@ -876,6 +918,140 @@ module pmd_top
       view_pixels_q.size() != 0 && view_absorbed == int'(view_pixels_q[0]))
   else $error("view left with %0d pixels absorbed", view_absorbed);
 
+  // COMPRESSOR PORTS
+  // Each view's mode is that of its epoch at its first beat from the packer. A view without
+  // compression leaves m_axis exactly as the packer gave it, and a compressed view's trailer is
+  // its plain trailer with COMPRESSED set, after data beats that end in the view field.
+  localparam int unsigned AXIS_W = out_data_width(CFG);
+  localparam int unsigned COMPRESSED_BIT = VIEW_W + 16 + SUM_COMPRESSED;
+  localparam int unsigned FIELD_W = VIEW_FIELD_W / 2;
+  localparam longint unsigned FIELD_BITS = 64'(VIEW_FIELD_W);
+  localparam longint unsigned BEAT_BITS = 64'(AXIS_W);
+
+  typedef struct packed {
+    logic [AXIS_W-1:0]  data;
+    logic               last;
+    logic [FIELD_W-1:0] first_row;  // view field of a compressed trailer
+    logic [FIELD_W-1:0] pixels;
+  } expected_beat_t;
+
+  logic                    pack_take;
+  logic                    axis_take;
+  logic                    view_open_q;  // first beat of the view at the packer's output taken
+  logic                    view_compressed_q;
+  logic                    view_compressed;
+  int                      view_beats_q;  // pixel beats of that view taken
+  int                      view_first_row_q;  // pixels up to its first row end, 0 before it
+  int                      expected_pixels_sent;
+  logic                    view_modes_q[$];  // mode of each view from its first beat to its trailer
+  expected_beat_t          expected_q[$];  // plain beats and compressed trailers still to leave
+  logic                    head_compressed;  // mode of the view at the head of m_axis
+  logic                    compressed_trailer;
+  int                      data_beats_q;  // data beats of the compressed view on m_axis
+  logic [VIEW_FIELD_W-1:0] field_q;  // top bits of its last data beat
+  int                      sent_beats_q;  // data beats of the last compressed view sent
+
+  assign pack_take = pack_valid && pack_ready;
+  assign axis_take = m_axis_tvalid && m_axis_tready;
+  assign view_compressed = view_open_q ? view_compressed_q : compress[pack_epoch];
+  assign compressed_trailer = axis_take && m_axis_tlast && head_compressed;
+
+  always_comb begin
+    head_compressed = (view_modes_q.size() != 0) && view_modes_q[0];
+    expected_pixels_sent = 0;
+    if (pack_take && !view_compressed && !pack_last) begin
+      expected_pixels_sent = 1;
+    end else if (pack_take && view_compressed && pack_last) begin
+      expected_pixels_sent = view_beats_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      view_open_q       <= 1'b0;
+      view_compressed_q <= 1'b0;
+      view_beats_q      <= 0;
+      view_first_row_q  <= 0;
+      data_beats_q      <= 0;
+      field_q           <= '0;
+      sent_beats_q      <= 0;
+      view_modes_q.delete();
+      expected_q.delete();
+    end else begin
+      if (pack_take) begin
+        view_open_q       <= !pack_last;
+        view_compressed_q <= view_compressed;
+        view_beats_q      <= pack_last ? 0 : view_beats_q + 1;
+        if (pack_last) begin
+          view_first_row_q <= 0;
+        end else if (pack_row_end && view_first_row_q == 0) begin
+          view_first_row_q <= view_beats_q + 1;
+        end
+        if (!view_open_q) begin
+          view_modes_q.push_back(view_compressed);
+        end
+        if (!view_compressed || pack_last) begin
+          expected_q.push_back('{
+              data: pack_data | (AXIS_W'(view_compressed) << COMPRESSED_BIT),
+              last: pack_last,
+              first_row: FIELD_W'(view_first_row_q),
+              pixels: FIELD_W'(view_beats_q)
+          });
+        end
+      end
+
+      if (axis_take && view_modes_q.size() != 0) begin
+        if (head_compressed && !m_axis_tlast) begin
+          data_beats_q <= data_beats_q + 1;
+          field_q      <= m_axis_tdata[AXIS_W-1-:VIEW_FIELD_W];
+        end else if (expected_q.size() != 0) begin
+          void'(expected_q.pop_front());
+        end
+        if (m_axis_tlast) begin
+          data_beats_q <= 0;
+          void'(view_modes_q.pop_front());
+        end
+        if (compressed_trailer) begin
+          sent_beats_q <= data_beats_q;
+        end
+      end
+    end
+  end
+
+  plain_trailer_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      pack_valid && pack_last |-> !pack_data[COMPRESSED_BIT])
+  else $error("trailer from the packer with COMPRESSED set");
+
+  pixels_sent_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_n) int'(pixels_sent) == expected_pixels_sent)
+  else $error("%0d pixels sent, %0d expected", pixels_sent, expected_pixels_sent);
+
+  axis_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      axis_take |-> view_modes_q.size() != 0 && ((head_compressed && !m_axis_tlast) ||
+      (expected_q.size() != 0 && m_axis_tdata == expected_q[0].data &&
+      m_axis_tlast == expected_q[0].last)))
+  else $error("m_axis beat %h (last %0d) not the one expected", m_axis_tdata, m_axis_tlast);
+
+  view_field_of_view :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      compressed_trailer |-> data_beats_q != 0 && expected_q.size() != 0 &&
+      field_q == {expected_q[0].first_row, expected_q[0].pixels})
+  else $error("view field %h does not match the view", field_q);
+
+  compress_status_update :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      compressed_trailer |=> compress_view == $past(m_axis_tdata[VIEW_W-1:0]) &&
+      64'(compress_length) + FIELD_BITS + BEAT_BITS > 64'(sent_beats_q) * BEAT_BITS &&
+      64'(compress_length) + FIELD_BITS <= 64'(sent_beats_q) * BEAT_BITS)
+  else $error("COMPRESS_LENGTH %0d after %0d data beats", compress_length, sent_beats_q);
+
+  compress_status_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !compressed_trailer |=> $stable(compress_view) && $stable(compress_length))
+  else $error("compression status changed without a compressed trailer");
+
   // TABLE OWNERSHIP
   function automatic logic select_of(pmd_select_t selects, pmd_table_e table_id);
     unique case (table_id)
@@ -952,12 +1128,13 @@ module pmd_top
   else $error("view's first beat carries drift clear %0d", block_pixel.drift_clear);
 
   // PASS DELAY
-  // A pixel of a view with every mode off that enters the empty neighbour unit, with no pixel
-  // and no block still to form in the binning unit, is offered to the log unit exactly
-  // LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered, so the
-  // delay is counted to TVALID. The binning unit numbers its beats again, so the tag's sequence
-  // number is not compared.
+  // A pixel of a view with every mode but compression off that enters the empty neighbour unit,
+  // with no pixel and no block still to form in the binning unit, is offered to the log unit
+  // exactly LOG_PASS_DELAY cycles later. The log unit raises its ready only with a pixel offered,
+  // so the delay is counted to TVALID. The binning unit numbers its beats again, so the tag's
+  // sequence number is not compared.
   localparam int unsigned LOG_PASS_DELAY = 3;
+  localparam logic [MODE_W-1:0] FRONT_MODES = ~(MODE_W'(1) << MODE_COMPRESS);
 
   logic corr_take;
   int   window_inside_q;  // pixels in the neighbour unit
@@ -974,8 +1151,8 @@ module pmd_top
 
   log_pass_delay_exact :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      corr_take && params[corr_pixel.tag.epoch].modes == '0 && window_inside_q == 0 &&
-      g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
+      corr_take && (params[corr_pixel.tag.epoch].modes & FRONT_MODES) == '0 &&
+      window_inside_q == 0 && g_epoch_flight[0].held_q == 0 && g_epoch_flight[1].held_q == 0 &&
       g_epoch_flight[0].owed_q == 0 && g_epoch_flight[1].owed_q == 0 |->
       ##1 !block_valid [* LOG_PASS_DELAY - 1] ##1 block_valid &&
       block_pixel.tag.index == $past(
