@@ -131,7 +131,7 @@ def test_sharing_registers():
     assert reg(model, BUILD2) == 64 and model.apb_write(BUILD2, 1)
     assert reg(Model(Config(BINS=6, ROW_MAX=128)), BUILD2) == 128
     assert reg(model, MODES) == 0 and reg(model, ACTIVE_MODES) == 0
-    assert not model.apb_write(MODES, 0xFFFFFFFF) and reg(model, MODES) == 15  # fields [3:0] only
+    assert not model.apb_write(MODES, 0xFFFFFFFF) and reg(model, MODES) == 31  # fields [4:0] only
     assert model.apb_write(ACTIVE_MODES, 1)  # read-only
 
     for b in range(CFG.BINS):

@@ -103,7 +103,7 @@ def test_modes_loaded_and_active_modes_registers():
     assert bench.loaded() == (0, 0xFFFFFFFF)
     assert model.apb_write(LOADED, 0x3F3F)  # read-only
     assert not model.apb_write(MODES, PILEUP_ON) and reg(model, MODES) == PILEUP_ON
-    assert not model.apb_write(MODES, 0xFFFFFFF0) and reg(model, MODES) == 0
+    assert not model.apb_write(MODES, 0xFFFFFFE0) and reg(model, MODES) == 0
 
     bench.calibrate(tables=(RATE, AIR, BAD, MAP, PILEUP), modes=3)
     assert reg(model, ACTIVE_MODES) == 3

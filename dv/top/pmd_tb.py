@@ -56,6 +56,8 @@ STAT_SUMMARY = 0x304
 STAT_FLAG_COUNT = 0x310
 STAT_MIN = 0x340
 STAT_MAX = 0x360
+COMPRESS_VIEW = 0x3C0
+COMPRESS_LENGTH = 0x3C4
 
 COUNTER_REGISTERS = (VIEW_COUNT, ORPHAN_COUNT, CUT_COUNT, GAP_COUNT, TRUNC_COUNT, PIXEL_COUNT)
 
@@ -71,6 +73,7 @@ IRQ_LOAD_ERROR = 1 << 1
 IRQ_COMMIT_DONE = 1 << 2
 MODE_CHARGE_SHARING = 1 << 0
 MODE_PILEUP = 1 << 1
+MODE_COMPRESS = 1 << 4
 
 FLAG_PADDED = 1 << 5
 
@@ -154,6 +157,7 @@ class Testbench:
         self.header_cycles = []
         self.trailer_cycles = []
         self.pixel_cycles = []
+        self.offer_cycles = []  # first cycle of every output beat
         self.in_reset = True
         self.reset_release_samples = 0
         self.last_irq = 0
@@ -247,6 +251,15 @@ class Testbench:
         self.last_irq = irq
 
         events = self.events
+
+        # A new output beat was loaded at the edge before this cycle, and so were the counters
+        # and statistics that it moves. The offer goes ahead of a read starting in this cycle,
+        # which already returns the new values.
+        if int(dut.m_axis_tvalid.value) and self.previous_output is None:
+            events.append((cycle, "offer", (int(dut.m_axis_tdata.value),
+                                            int(dut.m_axis_tlast.value))))
+            self.offer_cycles.append(cycle)
+
         write = self._sample_apb(dut, cycle)
 
         tvalid = int(dut.s_axis_tvalid.value)
@@ -419,6 +432,8 @@ class Testbench:
                 model.stream_beat(payload[0], payload[1])
             elif kind == "stall":
                 model.stream_stall(payload)
+            elif kind == "offer":
+                model.offer_output(payload[0], payload[1])
             elif kind == "out":
                 model.check_output(payload[0], payload[1])
                 self.output_log.append(payload)
@@ -506,7 +521,8 @@ class Testbench:
             await self.read(address)
 
     async def check_counters(self):
-        await self.check_registers(COUNTER_REGISTERS + (STAT_VIEW, STAT_SUMMARY))
+        await self.check_registers(COUNTER_REGISTERS + (STAT_VIEW, STAT_SUMMARY, COMPRESS_VIEW,
+                                                        COMPRESS_LENGTH))
         for flag in range(7):
             await self.read(STAT_FLAG_COUNT + 4 * flag)
         for m in range(self.build.MATERIALS):

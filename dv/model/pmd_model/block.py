@@ -6,10 +6,10 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_DRIFT, MODE_PILEUP, PAD_FLAGS,
-                    SUM_FLUX_FAULT,
-                    SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
-                    SUM_TRUNCATED)
+                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_COMPRESS, MODE_DRIFT,
+                    MODE_PILEUP, PAD_FLAGS, SUM_COMPRESSED, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION,
+                    SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP, SUM_TRUNCATED)
+from .compress import ViewEncoder
 from .config import Config
 from .loader import (AIR, BAD, ERR_LOST, MAP, PILEUP, RATE, EpochRecord, ListResult, Params,
                      Tables, next_record, run_list)
@@ -70,6 +70,8 @@ REG_STAT_MIN = 0x340
 REG_STAT_MAX = 0x360
 REG_DRIFT_OFFSET = 0x380
 REG_DRIFT_ESTIMATE = 0x3A0
+REG_COMPRESS_VIEW = 0x3C0
+REG_COMPRESS_LENGTH = 0x3C4
 ESTIMATE_READ_SHIFT = 11  # DRIFT_ESTIMATE shows d_b[42:11]
 
 ID_VALUE = 0x504D4401
@@ -140,6 +142,11 @@ class _View:
     clears: bool = False  # a commit that loaded AIR took effect since the header before
     started: bool = False  # the first pixel has cleared and copied
     offsets: tuple = None  # o_b subtracted by the view, zeros without drift tracking
+    compress: bool = False  # sent as a compressed bitstream
+    encoder: ViewEncoder = None
+    plain: list = None  # plain pixel beats of a compressed view
+    row_ends: list = None
+    data: list = None  # its data beats so far
 
     @property
     def active(self):
@@ -323,6 +330,8 @@ class Model:
         self.stat = {"view": 0, "summary": 0, "flags": [0] * 7,
                      "min": [0] * cfg.MATERIALS, "max": [0] * cfg.MATERIALS}
         self._accumulators_restart()
+        self.compress_view = 0
+        self.compress_length = 0
 
         # epochs and loader
         self.epoch = 0
@@ -351,6 +360,10 @@ class Model:
         self.idle = 0
         self.expected = deque()
         self.actual = deque()
+        self.offers = deque()  # offered beats that the model has not predicted yet
+        self.offered = 0  # beats at the head of expected that have been offered
+        self.encoding = None  # compressed view whose last codes are not in a data beat yet
+        self.compressed_views = []
         # Short views closed here that the block may still be padding: their TRUNCATED event
         # and count are raised only after the pads, which the model does not time.
         self.truncations_unsettled = deque()
@@ -368,7 +381,7 @@ class Model:
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0xF, 0, 15),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x1F, 0, 31),
             REG_DRIFT: (0x0F0F0F, 0, 0x0F0F0F),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
@@ -471,6 +484,10 @@ class Model:
             return self.counters[addr]
         if addr == REG_STAT_VIEW:
             return self.stat["view"]
+        if addr == REG_COMPRESS_VIEW:
+            return self.compress_view
+        if addr == REG_COMPRESS_LENGTH:
+            return self.compress_length
         if addr == REG_STAT_SUMMARY:
             return self.stat["summary"]
         if REG_STAT_FLAG_COUNT <= addr < REG_STAT_FLAG_COUNT + 28:
@@ -511,9 +528,15 @@ class Model:
 
     @property
     def in_flight(self):
-        """Some pixel beat is accepted and not yet reported at the output."""
+        """Some pixel beat is accepted and its output beat not yet reported at the output.
+
+        A pixel of a compressed view leaves with the data beat that holds its flags code, so
+        the codes still in the compressor and every data beat with code bits count.
+        """
         view = self.view
-        return (view is not None and view.holding) or any(not beat.tlast for beat in self.expected)
+        if view is not None and view.holding or self.encoding is not None:
+            return True
+        return any(not beat.tlast and beat.info.get("codes", True) for beat in self.expected)
 
     def _error(self, message):
         self.errors.append(message)
@@ -552,7 +575,10 @@ class Model:
         view = self.view
         if view is not None and view.holding and view.epoch != self.epoch:
             return True
-        return any(not beat.tlast and beat.info["epoch"] != self.epoch for beat in self.expected)
+        if self.encoding is not None and self.encoding.epoch != self.epoch:
+            return True
+        return any(not beat.tlast and beat.info.get("codes", True)
+                   and beat.info["epoch"] != self.epoch for beat in self.expected)
 
     def _try_start(self):
         if not self.request or self.pending is not None or self.quiesce is not None:
@@ -710,6 +736,7 @@ class Model:
                      record=self.records[self.epoch], summary=summary)
         modes = view.record.params.modes if view.record.params is not None else 0
         view.drift = bool(modes >> MODE_DRIFT & 1)
+        view.compress = bool(modes >> MODE_COMPRESS & 1)
         view.clears, self.air_committed = self.air_committed, False
         if modes & (1 << MODE_CHARGE_SHARING | 1 << MODE_BINNING):
             if view.row_pixels > self.cfg.ROW_MAX:
@@ -785,9 +812,9 @@ class Model:
         if view.pixel_flags & FLAG_QUALITY_MASK:
             view.summary |= 1 << SUM_PIXEL_FLAGS
         view.open = False
-        self._emit(OutBeat(arith.pack_trailer(view.number, view.received, view.summary), True,
-                           {"kind": "trailer", "view": view.number, "summary": view.summary,
-                            "received": view.received, "epoch": view.epoch}))
+        self._emit(view, OutBeat(arith.pack_trailer(view.number, view.received, view.summary), True,
+                                 {"kind": "trailer", "view": view.number, "summary": view.summary,
+                                  "received": view.received, "epoch": view.epoch}))
 
     # DATAPATH
     def _rate_correct(self, view, counts):
@@ -993,10 +1020,10 @@ class Model:
     def _issue(self, view, pixel):
         cfg = self.cfg
         if pixel.padded:
-            self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
-                               {"kind": "pad", "view": view.number, "index": pixel.index,
-                                "epoch": view.epoch, "binned": view.binning, "updates": [],
-                                "absorbed": pixel.absorbed}))
+            self._emit(view, OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
+                                     {"kind": "pad", "view": view.number, "index": pixel.index,
+                                      "epoch": view.epoch, "binned": view.binning, "updates": [],
+                                      "absorbed": pixel.absorbed, "row_end": pixel.row_end}))
             return
         params = view.record.params
         flags = pixel.flags
@@ -1013,32 +1040,84 @@ class Model:
             if clipped:
                 flags |= 1 << FLAG_CLIPPED
         view.pixel_flags |= flags
-        self._emit(OutBeat(arith.pack_pixel(cfg, materials, flags), False,
-                           {"kind": "pixel", "view": view.number, "index": pixel.index,
-                            "x": list(pixel.x), "group": group, "degree": params.degree,
-                            "results": results, "materials": materials, "flags": flags,
-                            "out_shift": params.out_shift, "epoch": view.epoch,
-                            "binned": view.binning, "good": pixel.good,
-                            "log_input": pixel.log_input, "levels": pixel.levels,
-                            "offsets": view.offsets if view.drift else None,
-                            "reference": pixel.reference, "updates": pixel.updates,
-                            "absorbed": pixel.absorbed}))
+        beat = OutBeat(arith.pack_pixel(cfg, materials, flags), False,
+                       {"kind": "pixel", "view": view.number, "index": pixel.index,
+                        "row_end": pixel.row_end, "x": list(pixel.x), "group": group,
+                        "degree": params.degree, "results": results, "materials": materials,
+                        "flags": flags, "out_shift": params.out_shift, "epoch": view.epoch,
+                        "binned": view.binning, "good": pixel.good,
+                        "log_input": pixel.log_input, "levels": pixel.levels,
+                        "offsets": view.offsets if view.drift else None,
+                        "reference": pixel.reference, "updates": pixel.updates,
+                        "absorbed": pixel.absorbed})
+        self._emit(view, beat)
+
+    # COMPRESSOR
+    def _emit(self, view, beat):
+        if view.compress:
+            self._compress(view, beat)
+        else:
+            self.expected.append(beat)
+        self._match()
+
+    def _compress(self, view, beat):
+        cfg = self.cfg
+        if view.encoder is None:
+            view.encoder = ViewEncoder(cfg.MATERIALS, cfg.out_width)
+            view.plain, view.row_ends, view.data = [], [], []
+        encoder = view.encoder
+        if beat.tlast:
+            data = encoder.finish()
+            self.encoding = None
+        else:
+            view.plain.append(beat.tdata)
+            view.row_ends.append(beat.info["row_end"])
+            data = encoder.add_pixel(beat.tdata, beat.info["row_end"])
+            self.encoding = view
+        for word in data:
+            index = len(view.data)
+            view.data.append(word)
+            self.expected.append(OutBeat(word, False, {
+                "kind": "data", "view": view.number, "index": index, "epoch": view.epoch,
+                "codes": index * cfg.out_width < encoder.bits}))
+        if not beat.tlast:
+            return
+        info = dict(beat.info, compressed=True, plain=view.plain, row_ends=view.row_ends,
+                    bits=encoder.bits, pixels=encoder.pixels, data=list(view.data))
+        tdata = beat.tdata | 1 << (48 + SUM_COMPRESSED)
+        self.expected.append(OutBeat(tdata, True, info))
 
     # OUTPUT STREAM
-    def _emit(self, beat):
-        self.expected.append(beat)
+    def offer_output(self, tdata, tlast):
+        """A new beat is offered on m_axis (TVALID high, first cycle of the beat).
+
+        PIXEL_COUNT and the statistics change at the edge before the first offer, so report
+        it ahead of a read whose first access cycle is the offer cycle.  Without offers, a beat
+        counts at its handshake.
+        """
+        self.offers.append((tdata, bool(tlast)))
         self._match()
 
     def check_output(self, tdata, tlast):
         """One m_axis handshake; compared in order with the expected beats.
 
         A beat seen before the model can predict it is kept and compared as soon as the
-        prediction exists (``actual``).  Counters and statistics follow the expected beat.
+        prediction exists (``actual``).
         """
         self.actual.append((tdata, bool(tlast)))
         self._match()
 
     def _match(self):
+        # offers first, since a beat is offered no later than its handshake
+        while self.offers and len(self.expected) > self.offered:
+            tdata, tlast = self.offers.popleft()
+            beat = self.expected[self.offered]
+            if (tdata, tlast) != (beat.tdata, beat.tlast):
+                self._error(f"offered beat mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
+                            f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
+            self.offered += 1
+            self._account(beat)
+
         matched = False
         while self.actual and self.expected:
             tdata, tlast = self.actual.popleft()
@@ -1046,12 +1125,26 @@ class Model:
             if (tdata, tlast) != (beat.tdata, beat.tlast):
                 self._error(f"output mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
                             f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
-            self._account(beat)
+            if self.offered:
+                self.offered -= 1
+            else:
+                self._account(beat)
+            self._handshake(beat)
             matched = True
 
         # a held START is captured once the last pixel of the old epoch has left
         if matched and self.request:
             self._try_start()
+
+    def _handshake(self, beat):
+        info = beat.info
+        if not info.get("compressed"):
+            return
+        self.compress_view = info["view"]
+        self.compress_length = info["bits"] & WORD
+        self.compressed_views.append({"number": info["view"], "plain": info["plain"],
+                                      "row_ends": info["row_ends"], "bits": info["bits"],
+                                      "data": info["data"]})
 
     def _accumulators_restart(self):
         materials = self.cfg.MATERIALS
@@ -1059,30 +1152,43 @@ class Model:
                              "max": [-0x8000] * materials}
 
     def _account(self, beat):
-        acc = self.accumulators
-        if beat.tlast:
-            if self.truncations_unsettled and beat.info.get("view") == self.truncations_unsettled[0]:
-                self.truncations_unsettled.popleft()
-            self.stat["view"] = beat.tdata & WORD
-            received = (beat.tdata >> 32) & 0xFFFF
-            summary = (beat.tdata >> 48) & 0xFF
-            self.stat["summary"] = summary | received << 16
-            self.stat["flags"] = acc["flags"]
-            self.stat["min"] = acc["min"]
-            self.stat["max"] = acc["max"]
-            self._accumulators_restart()
+        """Counters and statistics at the edge before a beat is first offered."""
+        info = beat.info
+        if info["kind"] == "data":
             return
-        self._count(REG_PIXEL_COUNT)
-        flags = (beat.tdata >> (16 * self.cfg.MATERIALS)) & 0xFF
+        if not beat.tlast:
+            self._count(REG_PIXEL_COUNT)
+            self._accumulate(beat.tdata)
+            return
+        if info.get("compressed"):
+            self.counters[REG_PIXEL_COUNT] = (self.counters[REG_PIXEL_COUNT]
+                                              + info["pixels"]) & WORD
+            for plain in info["plain"]:
+                self._accumulate(plain)
+        if self.truncations_unsettled and info.get("view") == self.truncations_unsettled[0]:
+            self.truncations_unsettled.popleft()
+        acc = self.accumulators
+        self.stat["view"] = beat.tdata & WORD
+        received = (beat.tdata >> 32) & 0xFFFF
+        summary = (beat.tdata >> 48) & 0xFF & ~(1 << SUM_COMPRESSED)
+        self.stat["summary"] = summary | received << 16
+        self.stat["flags"] = acc["flags"]
+        self.stat["min"] = acc["min"]
+        self.stat["max"] = acc["max"]
+        self._accumulators_restart()
+
+    def _accumulate(self, tdata):
+        acc = self.accumulators
+        flags = (tdata >> (16 * self.cfg.MATERIALS)) & 0xFF
         for f in range(7):
             if flags >> f & 1:
                 acc["flags"][f] = (acc["flags"][f] + 1) & WORD
         if not flags >> FLAG_PADDED & 1:
             for m in range(self.cfg.MATERIALS):
-                value = arith.sign_extend(beat.tdata >> (16 * m), 16)
+                value = arith.sign_extend(tdata >> (16 * m), 16)
                 acc["min"][m] = min(acc["min"][m], value)
                 acc["max"][m] = max(acc["max"][m], value)
 
     def drained(self):
         """True when every predicted beat has been matched."""
-        return not self.expected and not self.actual
+        return not self.expected and not self.actual and not self.offers
