@@ -4,6 +4,7 @@ import pytest
 
 from pmd_model.compress import (ViewEncoder, data_beats, decode_view, encode_view, join_beat,
                                 pixel_bits_max, row_ends_of)
+from test_binning import Bench
 
 PADDED, STARVED, REPLACED = 0x20, 0x01, 0x04
 
@@ -212,3 +213,180 @@ def test_bound_figures():
     assert pixel_bits_max(8) == 200
     assert data_beats(4096 * 80, 56) == 5852
     assert data_beats(4096 * 200, 136) == 6024
+
+
+# BLOCK MODEL
+SHARING_BIT, BINNING_BIT, COMPRESS = 1, 4, 16
+MODES_REG, ACTIVE_MODES, PIXEL_COUNT = 0x058, 0x084, 0x214
+STAT_VIEW, STAT_SUMMARY, STAT_FLAG, STAT_MIN, STAT_MAX = 0x300, 0x304, 0x310, 0x340, 0x360
+COMPRESS_VIEW, COMPRESS_LENGTH = 0x3C0, 0x3C4
+COMPRESSED_BIT = 1 << 55
+
+
+def reg(model, addr):
+    read = model.apb_read(addr)
+    assert not read.pslverr
+    return read.data
+
+
+def statistics(model):
+    addresses = [PIXEL_COUNT, STAT_VIEW, STAT_SUMMARY]
+    addresses += [STAT_FLAG + 4 * f for f in range(7)]
+    addresses += [base + 4 * m for base in (STAT_MIN, STAT_MAX)
+                  for m in range(model.cfg.MATERIALS)]
+    return [reg(model, addr) for addr in addresses]
+
+
+def counts_of(generator, pixels, bins=4):
+    return [[generator.randint(1, 0xC000) for _ in range(bins)] for _ in range(pixels)]
+
+
+def output_row(model, row):
+    modes = model.records[model.epoch].params.modes
+    if modes & (SHARING_BIT | BINNING_BIT) and row <= model.cfg.ROW_MAX:
+        return -(-row // 2) if modes & BINNING_BIT else row
+    return row
+
+
+@pytest.mark.parametrize("modes, ppv, row, sent", [
+    (0, 40, 7, 40),
+    (0, 40, 7, 23),  # padded
+    (0, 12, 100, 12),  # one row
+    (0, 1, 1, 1),
+    (BINNING_BIT, 23, 5, 23),
+    (BINNING_BIT | SHARING_BIT, 30, 6, 17),
+    (BINNING_BIT, 150, 100, 150),  # ROW_WIDE
+    (SHARING_BIT, 60, 8, 60),
+], ids=["plain", "padded", "one_row", "one_pixel", "binned", "binned_sharing", "row_wide",
+        "sharing"])
+def test_compressed_view_against_plain_twin(modes, ppv, row, sent):
+    generator = random.Random(ppv * 100 + row)
+    counts = counts_of(generator, sent)
+    plain_bench, bench = Bench(modes=modes), Bench(modes=modes | COMPRESS)
+    plain = plain_bench.view(counts, ppv, row)
+    beats = bench.view(counts, ppv, row)
+    model = bench.model
+    assert reg(model, ACTIVE_MODES) == modes | COMPRESS
+
+    # data beats from the plain pixel beats of the twin
+    pixels = [beat.tdata for beat in plain[:-1]]
+    ends = row_ends_of(len(pixels), output_row(model, row))
+    data, bits = encode_view(pixels, ends, 3, 56)
+    assert [beat.tdata for beat in beats] == data + [plain[-1].tdata | COMPRESSED_BIT]
+    assert [beat.tlast for beat in beats] == [False] * len(data) + [True]
+    assert decode_view(data, 3, 56) == pixels
+    assert model.compressed_views == [{"number": 0, "plain": pixels, "row_ends": ends,
+                                       "bits": bits, "data": data}]
+
+    # statistics of the plain stream, length registers of the compressed view
+    assert statistics(model) == statistics(plain_bench.model)
+    assert reg(model, STAT_SUMMARY) & 0x80 == 0
+    assert (reg(model, COMPRESS_VIEW), reg(model, COMPRESS_LENGTH)) == (0, bits)
+    assert (reg(plain_bench.model, COMPRESS_VIEW), reg(plain_bench.model, COMPRESS_LENGTH)) == (0, 0)
+
+
+def test_counters_move_at_the_offer():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    generator = random.Random(11)
+    bench.header(20, 6)
+    for pixel in counts_of(generator, 20):
+        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+    bench.header(20, 6)
+    beats = list(model.expected)
+    data, trailer = beats[:-1], beats[-1]
+    before = statistics(model)
+
+    # data beats move nothing
+    for beat in data:
+        model.offer_output(beat.tdata, beat.tlast)
+        assert statistics(model) == before
+        model.check_output(beat.tdata, beat.tlast)
+    assert statistics(model) == before
+
+    # the trailer's offer counts the pixels and takes the snapshot
+    model.offer_output(trailer.tdata, trailer.tlast)
+    assert reg(model, PIXEL_COUNT) == 20
+    assert reg(model, STAT_VIEW) == 0
+    assert reg(model, STAT_SUMMARY) == 0x10 | 20 << 16  # NEW_CALIBRATION, bit 7 clear
+    assert reg(model, COMPRESS_VIEW) == 0 and reg(model, COMPRESS_LENGTH) == 0
+    model.check_output(trailer.tdata, trailer.tlast)
+    assert reg(model, COMPRESS_LENGTH) == model.compressed_views[0]["bits"]
+    assert model.drained() and not model.errors
+
+
+def test_plain_pixel_counts_at_its_offer():
+    bench = Bench(modes=0)
+    model = bench.model
+    bench.header(3, 3)
+    for pixel in counts_of(random.Random(5), 3):
+        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+    bench.header(3, 3)
+    for count, beat in enumerate(list(model.expected)[:3]):
+        assert reg(model, PIXEL_COUNT) == count
+        model.offer_output(beat.tdata, beat.tlast)
+        assert reg(model, PIXEL_COUNT) == count + 1
+        model.check_output(beat.tdata, beat.tlast)
+        assert reg(model, PIXEL_COUNT) == count + 1
+
+
+def test_offer_mismatch_is_an_error():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    model.strict = False
+    bench.header(4, 4)
+    for pixel in counts_of(random.Random(6), 4):
+        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+    bench.header(4, 4)
+    beat = model.expected[0]
+    model.offer_output(beat.tdata ^ 1, False)
+    assert model.errors and "offered beat mismatch" in model.errors[0]
+
+
+def test_mode_change_between_views():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    generator = random.Random(9)
+
+    def pixels(count):
+        for pixel in counts_of(generator, count):
+            model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+
+    # view 0 compressed, then a commit of MODES 0 while no view is active
+    bench.header(10, 4)
+    pixels(10)
+    assert not model.apb_write(MODES_REG, 0)
+    bench.run_list(())
+    model.commit_observed()
+    assert reg(model, ACTIVE_MODES) == 0
+    bench.header(10, 4)
+    pixels(10)
+    bench.header(10, 4)
+    beats = list(model.expected)
+    trailers = [i for i, beat in enumerate(beats) if beat.tlast]
+    assert len(trailers) == 2 and trailers[1] == len(beats) - 1
+    first, second = beats[:trailers[0] + 1], beats[trailers[0] + 1:]
+    assert first[-1].tdata & COMPRESSED_BIT and not second[-1].tdata & COMPRESSED_BIT
+    assert all(beat.info["kind"] == "data" for beat in first[:-1])
+    assert [beat.info["kind"] for beat in second[:-1]] == ["pixel"] * 10
+    for beat in beats:
+        model.offer_output(beat.tdata, beat.tlast)
+        model.check_output(beat.tdata, beat.tlast)
+    assert reg(model, PIXEL_COUNT) == 20
+    assert [view["number"] for view in model.compressed_views] == [0]
+    assert model.drained() and not model.errors
+
+
+def test_in_flight_until_last_code_beat():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    bench.header(2, 2)
+    for pixel in counts_of(random.Random(8), 2):
+        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+    assert model.in_flight  # codes still in the compressor
+    bench.header(2, 2)
+    beats = list(model.expected)
+    for beat in beats[:-1]:
+        assert model.in_flight == beat.info["codes"]
+        model.check_output(beat.tdata, beat.tlast)
+    assert not model.in_flight
