@@ -54,9 +54,11 @@ descriptor read.
 Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
 PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a
 view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT is
-predicted from the beats not yet reported to ``check_output``.  Counters that
-follow the output (PIXEL_COUNT, STAT_*) advance with ``check_output``, so they are
-exact once every output beat has been reported.  A loader list runs in the model at
+predicted from the beats not yet reported to ``check_output``.  PIXEL_COUNT and the STAT
+registers change at the edge before a beat is first offered on m_axis: report that offer with
+``offer_output(tdata, tlast)`` ahead of any read whose first access cycle is the offer
+cycle.  A beat handshaken without an offer report counts at ``check_output``, so the
+counters are exact once every output beat has been reported.  A loader list runs in the model at
 the instant it is captured, so LOAD_DONE, LOAD_ERROR, LOAD_STATUS.ERROR and LOADED are
 predicted for the state after the list has ended: read them only after the block's
 list has ended (LOAD_STATUS.BUSY clear or the interrupt seen).  A loaded bit whose copy a
@@ -96,6 +98,14 @@ every view copied)::
     reads = DriftReads(model)
     message = reads.check(addr, data)    # at the read's place in the event order
     assert message is None, message
+
+A view whose epoch has MODES.COMPRESS set is predicted as its data beats and a trailer with
+summary bit 7 set (:mod:`pmd_model.compress` codes and decodes them).  The plain beats still
+feed the statistics, and the view's pixels are counted into PIXEL_COUNT at the trailer's
+offer.  COMPRESS_VIEW and COMPRESS_LENGTH change at the trailer's handshake, when the view is
+also appended to ``model.compressed_views`` (``number``, ``plain``, ``row_ends``, ``bits``
+and ``data``).  Its pixels count as in flight until the data beat that holds the last code
+bit has been handshaken.
 
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
 :mod:`pmd_model.loader`.  ``python -m pmd_model.logcheck`` checks the log on every
