@@ -384,6 +384,8 @@ def test_in_flight_until_last_code_beat():
     for pixel in counts_of(random.Random(8), 2):
         model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
     assert model.in_flight  # codes still in the compressor
+    status = model.apb_read(0x014)
+    assert status.mask & 0x8 == 0 and status.mask & 0x3 == 0x3
     bench.header(2, 2)
     beats = list(model.expected)
     for beat in beats[:-1]:

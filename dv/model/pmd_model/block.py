@@ -452,6 +452,10 @@ class Model:
             if not self.view_active and self.in_flight:
                 # the last pixel or pad may still wait for its handoff to the rate stage
                 mask &= ~(1 << 2)
+            if self.in_flight and not self._plain_in_flight():
+                # The specification gives a compressed pixel no single output beat, so IN_FLIGHT
+                # is left open while only compressed codes are outstanding.
+                mask &= ~(1 << 3)
             return status, mask
         if addr == REG_IRQ_STATUS:
             if self.truncations_unsettled:
@@ -537,6 +541,12 @@ class Model:
         if view is not None and view.holding or self.encoding is not None:
             return True
         return any(not beat.tlast and beat.info.get("codes", True) for beat in self.expected)
+
+    def _plain_in_flight(self):
+        view = self.view
+        if view is not None and view.holding:
+            return True
+        return any(not beat.tlast and beat.info["kind"] != "data" for beat in self.expected)
 
     def _error(self, message):
         self.errors.append(message)
