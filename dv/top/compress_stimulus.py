@@ -498,8 +498,8 @@ def offline_model(tb):
 
 
 def offline_view(tb, model, number, pixels, ppv, row, flux):
-    """The model's compressed record of one view run alone on model; the view is closed by the
-    idle timeout."""
+    """The plain beats and code bits that the model predicts for one view run alone on model,
+    from its trailer's prediction; the view is closed by the idle timeout."""
     model.apb_write(PIXELS_PER_VIEW, ppv)
     model.apb_write(ROW_PIXELS, row)
     for tdata, tuser in tb.header_beats(number, flux):
@@ -507,9 +507,10 @@ def offline_view(tb, model, number, pixels, ppv, row, flux):
     for counts in pixels:
         model.stream_beat(tb.pixel_word(counts), 0)
     model.stream_idle(tb.view_timeout + 1)
-    found = [r for r in getattr(model, "compressed_views", ()) if int(r["number"]) == number]
+    found = [beat.info for beat in model.expected
+             if beat.tlast and beat.info.get("view") == number and beat.info.get("compressed")]
     if not found:
-        raise TestbenchError(f"the offline model has no compressed view {number}")
+        raise TestbenchError(f"the offline model predicts no compressed view {number}")
     if model.errors:
         raise TestbenchError(f"offline model: {model.errors[0]}")
     return found[-1]
