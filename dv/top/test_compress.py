@@ -814,12 +814,17 @@ def compressed_view_cycles(config, degree, pixels, row, modes):
 
 async def timed_views(bench, pixels, row, binned):
     """Two full views back to back and a short third one that ends the timing of the second;
-    returns the cycles of view 2 between headers and between trailers."""
+    returns the cycles of view 2 between headers and between trailers.
+
+    The two views carry the same counts. The last data beats of a compressed view depend on
+    where its codes end, so the trailers of two different views are not equivalent points and
+    can differ by a beat in their distance from the last pixel."""
     tb, scenes = bench.tb, bench.scenes
     headers = len(tb.header_cycles)
     await bench.set_view(pixels, row)
+    counts = scenes.phantom(pixels)
     for _ in range(2):
-        bench.send(scenes.phantom(pixels), binned=binned)
+        bench.send(counts, binned=binned)
     await wait_until(tb, lambda: len(tb.header_cycles) >= headers + 2, "header of view 2",
                      limit=400_000)
     await tb.write(PIXELS_PER_VIEW, 16)
