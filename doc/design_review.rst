@@ -238,3 +238,31 @@ reports every named fault as caught.
        left to arrive are formed after the view's last pixel.
      - binning.view_4000, binning.view_ends, unit.neighbour
        (binning_shapes)
+   * - C1
+     - Compression and binning on, views of 256 pixels. View N + 1 samples ROW_PIXELS 128 at its
+       header, so it is ROW_WIDE and runs unbinned in rows of 128, and software writes 64 for
+       view N + 2 about 900 cycles before the first beat of N + 1 reaches the compressor. A
+       compressor that reads ROW_PIXELS codes N + 1 in rows of 32, predicts pixel 32 from pixel
+       0 and every later row start from the wrong pixel.
+     - data corruption, model mismatch
+     - The compressor reads neither ROW_PIXELS nor PIXELS_PER_VIEW. Each pixel carries the row
+       end of the output geometry from the packer, and the compressor counts the pixels itself.
+     - compress.row_pixels_rewrite
+   * - C2
+     - A truncated view of 3,000 beats gives 4,096 pixels, 1,096 of them pads with residual 0,
+       so k falls to 0. When the last code ends at bit 12 of its beat, the 44 zero bits after it
+       decode as 11 more pixels without PADDED. The trailer's received count does not give the
+       pixel count, and nothing in the stream gives the row length.
+     - data corruption at a decoder that has only the stream
+     - The last data beat carries a 32-bit view field (the output pixel count and the length of
+       the first row), in one more beat when fewer than 32 bits are free.
+     - compress.short_views, compress.free_bits (0, 31, 32 and 33 free bits),
+       compress.with_binning, compress.binning_odd_rows
+   * - C3
+     - A ROW_WIDE view in an epoch with binning on runs unbinned and reads AIR and MAP by
+       physical index while both tables hold the block layout. Its pixels carry no flag.
+     - lesser
+     - No change. The trailer summary marks the view ROW_WIDE and IRQ_STATUS.ROW_WIDE is set,
+       and a receiver drops such a view.
+     - binning.row_wide, neighbour.row_wide, compress.row_pixels_rewrite (a compressed ROW_WIDE
+       view between binned ones)
