@@ -16,7 +16,7 @@ from neighbour_stimulus import MODES, build_config
 from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, IRQ_COMMIT_DONE, IRQ_ENABLE, MODE_CHARGE_SHARING, MODE_PILEUP,
-                    PIXEL_COUNT, PIXELS_PER_VIEW, STAT_FLAG_COUNT, STAT_SUMMARY,
+                    PIXEL_COUNT, PIXELS_PER_VIEW, STAT_FLAG_COUNT, STAT_MIN, STAT_SUMMARY,
                     STAT_VIEW, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_binning import BinningSoak, binned_view_cycles
 from test_neighbour import wait_until
@@ -145,6 +145,7 @@ async def with_modes(dut, seed, modes, make_views, ppv=256, row=16, bad=None, dr
 
 @cocotb.test()
 async def test_with_charge_sharing(dut):
+    """Charge sharing in rows of 16: phantom, texture and a truncated view."""
     def make(bench):
         scenes = bench.scenes
         return [scenes.phantom(256), scenes.textured(256, 2000, 30000), scenes.phantom(256),
@@ -155,6 +156,7 @@ async def test_with_charge_sharing(dut):
 
 @cocotb.test()
 async def test_with_pileup(dut):
+    """Pile-up correction over phantom views and totals spread over every rate segment."""
     def make(bench):
         rng = np.random.default_rng(1103)
         scenes = bench.scenes
@@ -166,6 +168,7 @@ async def test_with_pileup(dut):
 
 @cocotb.test()
 async def test_with_binning(dut):
+    """Binning in rows of 16 with bad pixels and a truncated view, one beat a block."""
     def make(bench):
         scenes = bench.scenes
         return [scenes.phantom(256), scenes.textured(256), scenes.phantom(256), scenes.phantom(170)]
@@ -175,6 +178,7 @@ async def test_with_binning(dut):
 
 @cocotb.test()
 async def test_with_drift(dut):
+    """Drift tracking with air columns at each end of rows of 16, at three levels."""
     def make(bench):
         scene = Scene(bench.tb, bench.physical, 1105)
         return [scene.pixels(256, 16, (2, 2), level) for level in (1.06, 1.05, 0.95)] \
@@ -185,6 +189,8 @@ async def test_with_drift(dut):
 
 @cocotb.test()
 async def test_all_modes(dut):
+    """Every mode on in rows of 15 with bad pixels, so that each block row ends in a block of
+    one column."""
     ppv, row = 240, 15
     bad = {0, 14, 15, 29, 31, 46, 60, 61, 75, 76, 120, 121, 135, 136, 199}
 
@@ -645,7 +651,7 @@ class Reads:
         materials = tb.config.MATERIALS
         self.others = [PIXEL_COUNT, STAT_VIEW, STAT_SUMMARY, COMPRESS_VIEW, COMPRESS_LENGTH,
                        *(STAT_FLAG_COUNT + 4 * f for f in (2, 5))]
-        self.others += [0x340 + 4 * m for m in range(materials)]
+        self.others += [STAT_MIN + 4 * m for m in range(materials)]
 
     async def run(self):
         tb = self.tb
