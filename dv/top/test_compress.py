@@ -295,8 +295,8 @@ async def test_row_pixels_rewrite(dut):
 # SHORT, LONG AND IDLE-CLOSED VIEWS
 async def short_run(bench, pixel_sets, compressed):
     """A view truncated by the next header, an overlong view, a header alone, a view closed by
-    the idle timeout, a one-pixel view and a one-pixel view left empty, and 3,000 of 4,096
-    pixels closed by the idle timeout."""
+    the idle timeout, a one-pixel view and a one-pixel view left empty, and 750 of 1,024 pixels
+    closed by the idle timeout."""
     tb = bench.tb
     numbers = []
     await bench.set_view(256, 16)
@@ -307,8 +307,8 @@ async def short_run(bench, pixel_sets, compressed):
     for pixels in pixel_sets[4:6]:
         numbers.append(bench.send(pixels, compressed=compressed))
     await tb.drain()
-    if tb.config.PIXELS_MAX >= 4096:
-        await bench.set_view(4096, 64)
+    if tb.config.PIXELS_MAX >= 1024:
+        await bench.set_view(1024, 64)
         numbers.append(bench.send(pixel_sets[6], compressed=compressed))
         await tb.drain()
     return numbers
@@ -316,16 +316,16 @@ async def short_run(bench, pixel_sets, compressed):
 
 @cocotb.test()
 async def test_short_views(dut):
-    """Truncated, overlong, empty and idle-closed views with compression, and a view of 4,096
-    pixels of which 3,000 arrive, so that 1,096 pads follow. Every view is decoded from its own
-    beats, its pads must decode as pads, and the same views without compression must give the
-    decoded beats."""
+    """Truncated, overlong, empty and idle-closed views with compression, and a view of 1,024
+    pixels of which 750 arrive, so that 274 pads follow and k falls to 0. Every view is decoded
+    from its own beats, its pads must decode as pads, and the same views without compression
+    must give the decoded beats."""
     seed = 1109
     bench = await compress_bench(dut, seed, ppv=256, row=16, timeout=500, max_cycles=900_000)
     tb, scenes = bench.tb, bench.scenes
     tb.set_backpressure(0.3, burst=8)
     pixel_sets = [scenes.phantom(180), scenes.phantom(276), [], scenes.phantom(100),
-                  scenes.phantom(1), [], scenes.phantom(3000)]
+                  scenes.phantom(1), [], scenes.phantom(750)]
     first = await short_run(bench, pixel_sets, True)
     await bench.commit(0)
     second = await short_run(bench, pixel_sets, False)
