@@ -2,6 +2,7 @@ import random
 
 import pytest
 
+from pmd_model.block import IN_FLIGHT, MAYBE_IN_FLIGHT, NONE_IN_FLIGHT
 from pmd_model.compress import (ViewEncoder, data_beats, decode_view, encode_view, join_beat,
                                 pixel_bits_max, row_ends_of)
 from test_binning import Bench
@@ -377,18 +378,170 @@ def test_mode_change_between_views():
     assert model.drained() and not model.errors
 
 
-def test_in_flight_until_last_code_beat():
-    bench = Bench(modes=COMPRESS)
+STATUS, IN_FLIGHT_BIT = 0x014, 1 << 3
+
+
+def in_flight_read(model):
+    """STATUS.IN_FLIGHT as the model predicts it: True, False or None when masked."""
+    read = model.apb_read(STATUS)
+    if not read.mask & IN_FLIGHT_BIT:
+        return None
+    return bool(read.data & IN_FLIGHT_BIT)
+
+
+def send_pixels(model, generator, count):
+    for pixel in counts_of(generator, count):
+        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
+
+
+def test_plain_pixel_leaves_flight_at_its_offer():
+    bench = Bench(modes=0)
     model = bench.model
     bench.header(2, 2)
-    for pixel in counts_of(random.Random(8), 2):
-        model.stream_beat(sum(c << (16 * b) for b, c in enumerate(pixel)), 0)
-    assert model.in_flight  # codes still in the compressor
-    status = model.apb_read(0x014)
-    assert status.mask & 0x8 == 0 and status.mask & 0x3 == 0x3
-    bench.header(2, 2)
+    send_pixels(model, random.Random(8), 2)
+    assert in_flight_read(model) is True
+    first, second = list(model.expected)
+    model.offer_output(first.tdata, first.tlast)
+    assert in_flight_read(model) is True
+    model.offer_output(second.tdata, second.tlast)
+    assert in_flight_read(model) is False  # offered, not yet handshaken
+    model.check_output(first.tdata, first.tlast)
+    model.check_output(second.tdata, second.tlast)
+    assert in_flight_read(model) is False and not model.errors
+
+
+def last_pixel_beat(trailer, width=56):
+    """Data beat that holds the first code bit of a compressed view's last pixel."""
+    info = trailer.info
+    _, bits = encode_view(info["plain"][:-1], info["row_ends"][:-1], 3, width)
+    return bits // width
+
+
+def test_compressed_pixels_in_flight_inside_their_window():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    bench.header(3, 2)
+    send_pixels(model, random.Random(8), 3)
+    assert in_flight_read(model) is None and model.flight() == MAYBE_IN_FLIGHT
+    bench.header(3, 2)  # closes the view and completes its data beats
     beats = list(model.expected)
-    for beat in beats[:-1]:
-        assert model.in_flight == beat.info["codes"]
+    last = last_pixel_beat(beats[-1])
+    for index, beat in enumerate(beats[:-1]):
+        assert in_flight_read(model) is None
+        model.offer_output(beat.tdata, beat.tlast)
+        if index >= last:
+            break
+    assert in_flight_read(model) is False
+    for beat in beats:
         model.check_output(beat.tdata, beat.tlast)
-    assert not model.in_flight
+    assert not model.errors
+
+
+def test_pixel_coded_into_a_later_beat_stays_open():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    bench.header(4, 4)
+    # Full-scale alternation makes escapes, so the last pixel's codes start past the first beat.
+    for i in range(4):
+        model.stream_beat(0xFFFF * (i % 2), 0)
+    bench.header(4, 4)
+    beats = list(model.expected)
+    last = last_pixel_beat(beats[-1])
+    assert last >= 1
+    for beat in beats[:last]:
+        model.offer_output(beat.tdata, beat.tlast)
+    assert in_flight_read(model) is None
+    model.offer_output(beats[last].tdata, beats[last].tlast)
+    assert in_flight_read(model) is False
+
+
+def epoch_change_with_compressed_view(bench, generator, pixels=6):
+    """View 0 compressed under epoch 0, then a commit, then view 1 whose header closes view 0."""
+    model = bench.model
+    model.clock(10)
+    bench.header(pixels, 3)
+    model.clock(11)
+    send_pixels(model, generator, pixels)
+    old = model.epoch
+    bench.run_list(())
+    model.commit_observed()  # no view active, so it takes effect at once
+    assert model.epoch != old
+    model.clock(20)
+    bench.header(pixels, 3)
+    return old, [beat for beat in model.expected if beat.info["view"] == 0]
+
+
+def test_held_start_captured_early_in_the_window():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    old, _ = epoch_change_with_compressed_view(bench, random.Random(3))
+    assert model.flight(old) == MAYBE_IN_FLIGHT
+    model.clock(21)
+    bench.run_list(())
+    assert not model.request  # captured at once
+    capture = model.captures[-1]
+    assert capture == {"edge": 21, "epoch": old, "drain": 12, "closed": None}
+    model.capture_observed(12)
+    assert not model.errors
+
+
+def test_held_start_captured_late_in_the_window():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    old, beats = epoch_change_with_compressed_view(bench, random.Random(3))
+    bench.run_list(())
+    capture = model.captures[-1]
+    model.clock(40)
+    for beat in beats:
+        model.offer_output(beat.tdata, beat.tlast)
+        model.check_output(beat.tdata, beat.tlast)
+    assert capture["closed"] == 40 and model.flight(old) == NONE_IN_FLIGHT
+    model.capture_observed(400)
+    assert not model.errors
+
+
+def test_capture_before_the_window_is_an_error():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    model.strict = False
+    epoch_change_with_compressed_view(bench, random.Random(3))
+    bench.run_list(())
+    model.capture_observed(11)  # the edge that accepted the last pixel
+    assert len(model.errors) == 1 and "before the old epoch can have drained" in model.errors[0]
+
+
+def test_capture_with_a_plain_pixel_in_flight_is_an_error():
+    bench = Bench(modes=0)
+    model = bench.model
+    model.strict = False
+    old, plain = epoch_change_with_compressed_view(bench, random.Random(3))  # every mode off
+    bench.run_list(())
+    assert model.request and model.flight(old) == IN_FLIGHT
+    model.capture_observed(30)
+    assert len(model.errors) == 1 and "pixel of the old epoch is in flight" in model.errors[0]
+    for beat in plain:
+        model.offer_output(beat.tdata, beat.tlast)
+    assert not model.request and model.captures[-1]["closed"] is not None
+
+
+def test_quiesced_write_pass_inside_the_window():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    bench.header(4, 2)
+    send_pixels(model, random.Random(5), 4)
+    bench.run_list((), quiesce=True)
+    assert model.quiesce is not None and model.flight() == MAYBE_IN_FLIGHT
+    old = model.epoch
+    model.commit_observed()  # the block may have taken every pixel already
+    assert model.epoch != old and not model.errors
+
+
+def test_quiesced_write_pass_with_a_plain_pixel_in_flight_is_an_error():
+    bench = Bench(modes=0)
+    model = bench.model
+    model.strict = False
+    bench.header(4, 2)
+    send_pixels(model, random.Random(5), 4)
+    bench.run_list((), quiesce=True)
+    model.commit_observed()
+    assert model.errors and "write pass" in model.errors[0]

@@ -79,6 +79,11 @@ WORD = 0xFFFFFFFF
 STATUS_PREDICTED = 0x0F  # HOLD depends on when the verify pass ends
 LOAD_STATUS_PREDICTED = 0x00FF0F00  # BUSY, PENDING and HOLDING depend on loader timing
 
+# FLIGHT STATES
+NONE_IN_FLIGHT = 0
+MAYBE_IN_FLIGHT = 1  # only compressed pixels inside their exit window
+IN_FLIGHT = 2
+
 
 class ModelError(Exception):
     """The block did something that the specification does not allow."""
@@ -362,8 +367,14 @@ class Model:
         self.actual = deque()
         self.offers = deque()  # offered beats that the model has not predicted yet
         self.offered = 0  # beats at the head of expected that have been offered
-        self.encoding = None  # compressed view whose last codes are not in a data beat yet
         self.compressed_views = []
+
+        # in-flight accounting per epoch
+        self.plain_flight = [0, 0]  # plain pixel beats not yet offered
+        self.coding = deque()  # (view, epoch, data beat) of compressed pixels maybe not yet taken
+        self.coding_flight = [0, 0]
+        self.drain_edges = [None, None]  # earliest edge at which the last pixel so far can leave
+        self.captures = []  # one record a list capture, see _try_start
         # Short views closed here that the block may still be padding: their TRUNCATED event
         # and count are raised only after the pads, which the model does not time.
         self.truncations_unsettled = deque()
@@ -446,15 +457,14 @@ class Model:
         if addr == REG_BUILD2:
             return cfg.ROW_MAX
         if addr == REG_STATUS:
+            flight = self.flight()
             status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
-                      | int(self.in_flight) << 3 | int(self.quiesce is not None) << 4)
+                      | int(flight != NONE_IN_FLIGHT) << 3 | int(self.quiesce is not None) << 4)
             mask = STATUS_PREDICTED
-            if not self.view_active and self.in_flight:
+            if not self.view_active and flight != NONE_IN_FLIGHT:
                 # the last pixel or pad may still wait for its handoff to the rate stage
                 mask &= ~(1 << 2)
-            if self.in_flight and not self._plain_in_flight():
-                # The specification gives a compressed pixel no single output beat, so IN_FLIGHT
-                # is left open while only compressed codes are outstanding.
+            if flight == MAYBE_IN_FLIGHT:
                 mask &= ~(1 << 3)
             return status, mask
         if addr == REG_IRQ_STATUS:
@@ -532,21 +542,27 @@ class Model:
 
     @property
     def in_flight(self):
-        """Some pixel beat is accepted and its output beat not yet reported at the output.
+        """Some pixel may still be in flight."""
+        return self.flight() != NONE_IN_FLIGHT
 
-        A pixel of a compressed view leaves with the data beat that holds its flags code, so
-        the codes still in the compressor and every data beat with code bits count.
+    def flight(self, epoch=None):
+        """IN_FLIGHT, MAYBE_IN_FLIGHT or NONE_IN_FLIGHT, for one epoch or for both.
+
+        A pixel of a view without compression leaves at its beat's first offer (or its
+        handshake when offers are not reported). The block takes a compressed pixel at an edge
+        that the ports do not show, after the model predicted it and before the first offer of
+        the data beat that holds its first code bit, and in that window it may or may not be
+        in flight.
         """
+        epochs = (0, 1) if epoch is None else (epoch,)
         view = self.view
-        if view is not None and view.holding or self.encoding is not None:
-            return True
-        return any(not beat.tlast and beat.info.get("codes", True) for beat in self.expected)
-
-    def _plain_in_flight(self):
-        view = self.view
-        if view is not None and view.holding:
-            return True
-        return any(not beat.tlast and beat.info["kind"] != "data" for beat in self.expected)
+        if view is not None and view.holding and view.epoch in epochs:
+            return IN_FLIGHT
+        if any(self.plain_flight[e] for e in epochs):
+            return IN_FLIGHT
+        if any(self.coding_flight[e] for e in epochs):
+            return MAYBE_IN_FLIGHT
+        return NONE_IN_FLIGHT
 
     def _error(self, message):
         self.errors.append(message)
@@ -581,20 +597,19 @@ class Model:
         return run_list(self.cfg, self.tables, self.read, self.resp_error, base, count, params,
                         self.records[self.epoch], self.calibrated, write, check_live, self.addr_w)
 
-    def _old_epoch_in_flight(self):
-        view = self.view
-        if view is not None and view.holding and view.epoch != self.epoch:
-            return True
-        if self.encoding is not None and self.encoding.epoch != self.epoch:
-            return True
-        return any(not beat.tlast and beat.info.get("codes", True)
-                   and beat.info["epoch"] != self.epoch for beat in self.expected)
-
     def _try_start(self):
         if not self.request or self.pending is not None or self.quiesce is not None:
             return
-        if self._old_epoch_in_flight():
+        old = self.epoch ^ 1
+        flight = self.flight(old)
+        if flight == IN_FLIGHT:
             return
+
+        # The model captures at the earliest edge that it can tell. While compressed pixels of
+        # the old epoch may still be in flight the block can capture later, up to the edge at
+        # which the record is closed.
+        self.captures.append({"edge": self.edge, "epoch": old, "drain": self.drain_edges[old],
+                              "closed": None if flight == MAYBE_IN_FLIGHT else self.edge})
         self.request = False
         self.list_ended = False
         base = (self.regs[REG_DESC_BASE_LO] | self.regs[REG_DESC_BASE_HI] << 32)
@@ -648,7 +663,7 @@ class Model:
         active.  A quiesced list runs its write pass from memory here.
         """
         if self.quiesce is not None:
-            if self.view_active or self.in_flight:
+            if self.view_active or self.flight() == IN_FLIGHT:
                 self._error("quiesced write pass while a view is active or a pixel is in flight")
             record = self._write_pass()
             if record is None:
@@ -664,6 +679,22 @@ class Model:
         else:
             record, self.pending = self.pending, None
             self._commit(record)
+
+    def capture_observed(self, edge):
+        """The testbench saw the block capture the list last STARTed, at ``edge`` at the latest.
+
+        The first descriptor read of the list (for an empty list its LOAD_DONE) shows that edge.
+        It must not come before the edge at which the old epoch can have drained. The
+        specification gives no delay from the drain to the capture, so a late capture is not
+        an error here.
+        """
+        if self.request:
+            self._error(f"list captured at edge {edge} while a pixel of the old epoch is in flight")
+            return
+        drain = self.captures[-1]["drain"] if self.captures else None
+        if drain is not None and edge < drain:
+            self._error(f"list captured at edge {edge}, before the old epoch can have drained at "
+                        f"edge {drain}")
 
     def load_end_observed(self):
         """The testbench saw a list end (LOAD_DONE or LOAD_ERROR).
@@ -1067,6 +1098,8 @@ class Model:
         if view.compress:
             self._compress(view, beat)
         else:
+            if not beat.tlast:
+                self.plain_flight[view.epoch] += 1
             self.expected.append(beat)
         self._match()
 
@@ -1078,18 +1111,20 @@ class Model:
         encoder = view.encoder
         if beat.tlast:
             data = encoder.finish()
-            self.encoding = None
         else:
+            # its codes can be offered only after the block took the pixel
+            self.coding.append((view.number, view.epoch, encoder.bits // cfg.out_width))
+            self.coding_flight[view.epoch] += 1
+            if self.edge is not None:
+                self.drain_edges[view.epoch] = self.edge + 1
             view.plain.append(beat.tdata)
             view.row_ends.append(beat.info["row_end"])
             data = encoder.add_pixel(beat.tdata, beat.info["row_end"])
-            self.encoding = view
         for word in data:
             index = len(view.data)
             view.data.append(word)
             self.expected.append(OutBeat(word, False, {
-                "kind": "data", "view": view.number, "index": index, "epoch": view.epoch,
-                "codes": index * cfg.out_width < encoder.bits}))
+                "kind": "data", "view": view.number, "index": index, "epoch": view.epoch}))
         if not beat.tlast:
             return
         info = dict(beat.info, compressed=True, plain=view.plain, row_ends=view.row_ends,
@@ -1128,7 +1163,6 @@ class Model:
             self.offered += 1
             self._account(beat)
 
-        matched = False
         while self.actual and self.expected:
             tdata, tlast = self.actual.popleft()
             beat = self.expected.popleft()
@@ -1140,10 +1174,9 @@ class Model:
             else:
                 self._account(beat)
             self._handshake(beat)
-            matched = True
 
-        # a held START is captured once the last pixel of the old epoch has left
-        if matched and self.request:
+        # a held START is captured once the last pixel of the old epoch may have left
+        if self.request:
             self._try_start()
 
     def _handshake(self, beat):
@@ -1156,17 +1189,33 @@ class Model:
                                       "row_ends": info["row_ends"], "bits": info["bits"],
                                       "data": info["data"]})
 
+    def _taken(self, view, index):
+        """Data beat ``index`` of ``view`` is offered, so every pixel coded into it was taken."""
+        coding = self.coding
+        while coding and coding[0][0] == view and coding[0][2] <= index:
+            _, epoch, _ = coding.popleft()
+            self.coding_flight[epoch] -= 1
+            if self.coding_flight[epoch]:
+                continue
+            for capture in self.captures:
+                if capture["closed"] is None and capture["epoch"] == epoch:
+                    capture["closed"] = self.edge
+
     def _accumulators_restart(self):
         materials = self.cfg.MATERIALS
         self.accumulators = {"flags": [0] * 7, "min": [0x7FFF] * materials,
                              "max": [-0x8000] * materials}
 
     def _account(self, beat):
-        """Counters and statistics at the edge before a beat is first offered."""
+        """Counters, statistics and the drain at the edge before a beat is first offered."""
         info = beat.info
         if info["kind"] == "data":
+            self._taken(info["view"], info["index"])
             return
         if not beat.tlast:
+            self.plain_flight[info["epoch"]] -= 1
+            if self.edge is not None:
+                self.drain_edges[info["epoch"]] = self.edge
             self._count(REG_PIXEL_COUNT)
             self._accumulate(beat.tdata)
             return
