@@ -88,30 +88,6 @@ def capture_commit_edge(commit_cycles, issue):
                 if cycle - COMMIT_IRQ_SAMPLES < issue), default=0)
 
 
-class Departures:
-    def __init__(self):
-        self.cycle = 0
-        self.pixels = []  # (cycle, epoch) of every pixel beat that the model matched
-
-
-@contextlib.contextmanager
-def departures(model):
-    """Record the output handshake cycle and epoch of each pixel beat that the model matches."""
-    left = Departures()
-    account = model._account
-
-    def record(beat):
-        if not beat.tlast:
-            left.pixels.append((left.cycle, beat.info["epoch"]))
-        account(beat)
-
-    model._account = record
-    try:
-        yield left
-    finally:
-        del model._account
-
-
 class Soak:
     def __init__(self, dut, seed, config=None, ppv=40, timeout=160, max_cycles=900_000,
                  fast_memory=False):
@@ -564,8 +540,10 @@ class Soak:
         It must merge when it takes effect at an edge before the held list's capture, the edge at
         which the last of the list end, the commit and the old epoch's drain is met, and it must
         run on its own when written after the held list's first descriptor read was issued. Either
-        is allowed in between. The model is then given the block's outcome: a merged START as a
-        write without START, and one that ran on its own after the model's capture."""
+        is allowed in between. The drain is the model's earliest edge for it, since a compressed
+        pixel leaves at an edge that the ports do not show. The model is then given the block's
+        outcome: a merged START as a write without START, and one that ran on its own after the
+        model's capture."""
         tb = self.tb
         plan = repeat["plan"]
         after = repeat["after"]
@@ -590,23 +568,22 @@ class Soak:
         model = tb.model
         cycle = events[0][0] if events else repeat_write
         captured = None
-        with departures(model) as left:
-            while cycle <= tb.cycle - EVENT_LAG:
-                left.cycle = cycle
-                tb._process(cycle)
-                if captured is None and cycle >= held_write and not model.request:
-                    captured = cycle
-                    old_epoch = 1 - model.epoch
-                if captured is not None and cycle >= repeat_write:
-                    break
-                cycle += 1
-            else:
-                raise TestbenchError("the model never captured the held list")
+        while cycle <= tb.cycle - EVENT_LAG:
+            tb._process(cycle)
+            if captured is None and cycle >= held_write and not model.request:
+                captured = cycle
+                record = model.captures[-1]
+            if captured is not None and cycle >= repeat_write:
+                break
+            cycle += 1
+        else:
+            raise TestbenchError("the model never captured the held list")
 
         # capture edge at the ports
         commit = capture_commit_edge(tb.commit_cycles, issue)
-        drain = max((edge for edge, epoch in left.pixels if epoch == old_epoch and edge <= captured),
-                    default=0)
+        model.capture_observed(issue)
+        tb._check_model(cycle, "capture")
+        drain = record["drain"] or 0
         capture = max(before, commit, drain)
         exact = repeat["previous"].error == 0
         tb.log.info("START repeated at cycle %d: %s; held list START %d, capture %s %d (commit %d, "
