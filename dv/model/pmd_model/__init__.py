@@ -45,17 +45,30 @@ view is active, anywhere before the header or timeout that ends it (the model th
 applies it there, and a pixel beat in between is an error).  The idle timeout closes
 a view once ``stream_idle`` has counted VIEW_CLOSE_TIMEOUT cycles, so a beat after
 exactly that many idle cycles finds the view closed.  A list is captured when its
-START is written or, if it is held, once no commit is pending and the last pixel beat
-of the old epoch has been reported to ``check_output``.  A START written while one is
-held merges with it, and one reported after that beat is a new request.  Staging
-registers and the memory image must not change between START and the block's first
-descriptor read.
+START is written or, if it is held, once no commit is pending and no pixel of the old
+epoch can still be in flight (see below).  A START written while one is held merges with
+it, and one reported after the capture is a new request.  Staging registers and the memory
+image must not change between START and the block's first descriptor read.
+
+A pixel of a view without compression leaves flight at its beat's first offer, or at its
+handshake when offers are not reported.  The block takes a compressed pixel at an edge that
+the ports do not show, so the model gives it a window: it opens at the edge after the model
+predicted the pixel and closes at the first offer of the data beat that holds the pixel's
+first code bit.  ``model.flight(epoch)`` returns IN_FLIGHT, MAYBE_IN_FLIGHT (only compressed
+pixels inside their window) or NONE_IN_FLIGHT.  A held list is captured as soon as the old
+epoch is no longer certainly in flight, and ``model.captures`` keeps a record of every capture
+(``edge``, ``epoch``, ``drain``, the earliest edge at which the old epoch can have drained, and
+``closed``, the edge at which its last window closed).  ``capture_observed(edge)`` checks a
+capture seen at the ports (a list's first descriptor read) against ``drain``.  A late capture
+is not checked, because the specification gives no delay from the drain to the capture.  A
+quiesced write pass is accepted anywhere no pixel is certainly in flight.
 
 Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
 PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a
 view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT is
-predicted from the beats not yet reported to ``check_output``.  PIXEL_COUNT and the STAT
-registers change at the edge before a beat is first offered on m_axis: report that offer with
+predicted except while only compressed pixels inside their window may be in flight.
+PIXEL_COUNT and the STAT registers change at the edge before a beat is first offered on
+m_axis: report that offer with
 ``offer_output(tdata, tlast)`` ahead of any read whose first access cycle is the offer
 cycle.  A beat handshaken without an offer report counts at ``check_output``, so the
 counters are exact once every output beat has been reported.  A loader list runs in the model at
@@ -104,8 +117,7 @@ summary bit 7 set (:mod:`pmd_model.compress` codes and decodes them).  The plain
 feed the statistics, and the view's pixels are counted into PIXEL_COUNT at the trailer's
 offer.  COMPRESS_VIEW and COMPRESS_LENGTH change at the trailer's handshake, when the view is
 also appended to ``model.compressed_views`` (``number``, ``plain``, ``row_ends``, ``bits``
-and ``data``).  Its pixels count as in flight until the data beat that holds the last code
-bit has been handshaken.
+and ``data``).
 
 Pure arithmetic lives in :mod:`pmd_model.arith` and the loader in
 :mod:`pmd_model.loader`.  ``python -m pmd_model.logcheck`` checks the log on every
