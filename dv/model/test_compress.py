@@ -545,3 +545,21 @@ def test_quiesced_write_pass_with_a_plain_pixel_in_flight_is_an_error():
     bench.run_list((), quiesce=True)
     model.commit_observed()
     assert model.errors and "write pass" in model.errors[0]
+
+
+def test_views_of_one_number_keep_their_own_windows():
+    bench = Bench(modes=COMPRESS)
+    model = bench.model
+    generator = random.Random(12)
+    bench.header(3, 3)
+    send_pixels(model, generator, 3)
+    bench.number = 0  # the next header repeats view number 0
+    bench.header(3, 3)
+    send_pixels(model, generator, 3)
+    beats = list(model.expected)
+    first = beats[:[beat.tlast for beat in beats].index(True) + 1]
+    assert beats[len(first)].info["view"] == 0  # view B has already completed a data beat
+    for beat in first:
+        model.offer_output(beat.tdata, beat.tlast)
+        model.check_output(beat.tdata, beat.tlast)
+    assert first[-1].tlast and model.flight() == MAYBE_IN_FLIGHT

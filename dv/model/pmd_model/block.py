@@ -152,6 +152,7 @@ class _View:
     plain: list = None  # plain pixel beats of a compressed view
     row_ends: list = None
     data: list = None  # its data beats so far
+    stream: int = 0  # serial number of the compressed view
 
     @property
     def active(self):
@@ -371,7 +372,8 @@ class Model:
 
         # in-flight accounting per epoch
         self.plain_flight = [0, 0]  # plain pixel beats not yet offered
-        self.coding = deque()  # (view, epoch, data beat) of compressed pixels maybe not yet taken
+        self.coding = deque()  # (stream, epoch, data beat) of compressed pixels maybe not yet taken
+        self.streams = 0  # compressed views begun, which tells apart views of one number
         self.coding_flight = [0, 0]
         self.drain_edges = [None, None]  # earliest edge at which the last pixel so far can leave
         self.captures = []  # one record a list capture, see _try_start
@@ -1107,13 +1109,15 @@ class Model:
         cfg = self.cfg
         if view.encoder is None:
             view.encoder = ViewEncoder(cfg.MATERIALS, cfg.out_width)
+            self.streams += 1
+            view.stream = self.streams
             view.plain, view.row_ends, view.data = [], [], []
         encoder = view.encoder
         if beat.tlast:
             data = encoder.finish()
         else:
             # its codes can be offered only after the block took the pixel
-            self.coding.append((view.number, view.epoch, encoder.bits // cfg.out_width))
+            self.coding.append((view.stream, view.epoch, encoder.bits // cfg.out_width))
             self.coding_flight[view.epoch] += 1
             if self.edge is not None:
                 self.drain_edges[view.epoch] = self.edge + 1
@@ -1124,7 +1128,8 @@ class Model:
             index = len(view.data)
             view.data.append(word)
             self.expected.append(OutBeat(word, False, {
-                "kind": "data", "view": view.number, "index": index, "epoch": view.epoch}))
+                "kind": "data", "view": view.number, "stream": view.stream, "index": index,
+                "epoch": view.epoch}))
         if not beat.tlast:
             return
         info = dict(beat.info, compressed=True, plain=view.plain, row_ends=view.row_ends,
@@ -1189,10 +1194,11 @@ class Model:
                                       "row_ends": info["row_ends"], "bits": info["bits"],
                                       "data": info["data"]})
 
-    def _taken(self, view, index):
-        """Data beat ``index`` of ``view`` is offered, so every pixel coded into it was taken."""
+    def _taken(self, stream, index):
+        """Data beat ``index`` of a compressed view is offered, so every pixel coded into it was
+        taken."""
         coding = self.coding
-        while coding and coding[0][0] == view and coding[0][2] <= index:
+        while coding and coding[0][0] == stream and coding[0][2] <= index:
             _, epoch, _ = coding.popleft()
             self.coding_flight[epoch] -= 1
             if self.coding_flight[epoch]:
@@ -1210,7 +1216,7 @@ class Model:
         """Counters, statistics and the drain at the edge before a beat is first offered."""
         info = beat.info
         if info["kind"] == "data":
-            self._taken(info["view"], info["index"])
+            self._taken(info["stream"], info["index"])
             return
         if not beat.tlast:
             self.plain_flight[info["epoch"]] -= 1
