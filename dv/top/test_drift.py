@@ -19,8 +19,8 @@ from neighbour_stimulus import MODES, build_config, view_by_number, views_out
 from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, LOAD_BUSY, LOAD_PENDING,
-                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_PILEUP, ORPHAN_COUNT, PIXELS_PER_VIEW,
-                    ROW_PIXELS, VIEW_CLOSE_TIMEOUT, TestbenchError)
+                    LOAD_STATUS, MODE_CHARGE_SHARING, MODE_COMPRESS, MODE_PILEUP, ORPHAN_COUNT,
+                    PIXELS_PER_VIEW, ROW_PIXELS, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_binning import binned_view_cycles, shifted
 from test_neighbour import record_predictions, wait_until
 from test_pileup import throughput_degree
@@ -739,7 +739,7 @@ async def test_refused_writes_and_orphans(dut):
     drift = await tb.read(DRIFT)
     await tb.write(MODES, WORD)
     modes = await tb.read(MODES)
-    assert (drift, modes) == (drift_word(15, 15, 15), ALL_MODES), \
+    assert (drift, modes) == (drift_word(15, 15, 15), ALL_MODES | MODE_COMPRESS), \
         f"DRIFT 0x{drift:08x} and MODES 0x{modes:08x} after writes of every bit"
     await tb.write(DRIFT, drift_word(2, 2, 1))
     await tb.write(MODES, MODE_DRIFT)
