@@ -6,10 +6,10 @@ from typing import NamedTuple
 
 from . import arith
 from .arith import (FLAG_CLIPPED, FLAG_PADDED, FLAG_QUALITY_MASK, FLAG_RANGE, FLAG_SATURATED,
-                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_DRIFT, MODE_PILEUP, PAD_FLAGS,
-                    SUM_FLUX_FAULT,
-                    SUM_NEW_CALIBRATION, SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP,
-                    SUM_TRUNCATED)
+                    FLAG_STARVED, MODE_BINNING, MODE_CHARGE_SHARING, MODE_COMPRESS, MODE_DRIFT,
+                    MODE_PILEUP, PAD_FLAGS, SUM_COMPRESSED, SUM_FLUX_FAULT, SUM_NEW_CALIBRATION,
+                    SUM_OVERLONG, SUM_PIXEL_FLAGS, SUM_ROW_WIDE, SUM_SEQ_GAP, SUM_TRUNCATED)
+from .compress import ViewEncoder
 from .config import Config
 from .loader import (AIR, BAD, ERR_LOST, MAP, PILEUP, RATE, EpochRecord, ListResult, Params,
                      Tables, next_record, run_list)
@@ -70,12 +70,19 @@ REG_STAT_MIN = 0x340
 REG_STAT_MAX = 0x360
 REG_DRIFT_OFFSET = 0x380
 REG_DRIFT_ESTIMATE = 0x3A0
+REG_COMPRESS_VIEW = 0x3C0
+REG_COMPRESS_LENGTH = 0x3C4
 ESTIMATE_READ_SHIFT = 11  # DRIFT_ESTIMATE shows d_b[42:11]
 
 ID_VALUE = 0x504D4401
 WORD = 0xFFFFFFFF
 STATUS_PREDICTED = 0x0F  # HOLD depends on when the verify pass ends
 LOAD_STATUS_PREDICTED = 0x00FF0F00  # BUSY, PENDING and HOLDING depend on loader timing
+
+# FLIGHT STATES
+NONE_IN_FLIGHT = 0
+MAYBE_IN_FLIGHT = 1  # only compressed pixels inside their exit window
+IN_FLIGHT = 2
 
 
 class ModelError(Exception):
@@ -140,6 +147,12 @@ class _View:
     clears: bool = False  # a commit that loaded AIR took effect since the header before
     started: bool = False  # the first pixel has cleared and copied
     offsets: tuple = None  # o_b subtracted by the view, zeros without drift tracking
+    compress: bool = False  # sent as a compressed bitstream
+    encoder: ViewEncoder = None
+    plain: list = None  # plain pixel beats of a compressed view
+    row_ends: list = None
+    data: list = None  # its data beats so far
+    stream: int = 0  # serial number of the compressed view
 
     @property
     def active(self):
@@ -323,6 +336,8 @@ class Model:
         self.stat = {"view": 0, "summary": 0, "flags": [0] * 7,
                      "min": [0] * cfg.MATERIALS, "max": [0] * cfg.MATERIALS}
         self._accumulators_restart()
+        self.compress_view = 0
+        self.compress_length = 0
 
         # epochs and loader
         self.epoch = 0
@@ -351,6 +366,17 @@ class Model:
         self.idle = 0
         self.expected = deque()
         self.actual = deque()
+        self.offers = deque()  # offered beats that the model has not predicted yet
+        self.offered = 0  # beats at the head of expected that have been offered
+        self.compressed_views = []
+
+        # in-flight accounting per epoch
+        self.plain_flight = [0, 0]  # plain pixel beats not yet offered
+        self.coding = deque()  # (stream, epoch, data beat) of compressed pixels maybe not yet taken
+        self.streams = 0  # compressed views begun, which tells apart views of one number
+        self.coding_flight = [0, 0]
+        self.drain_edges = [None, None]  # earliest edge at which the last pixel so far can leave
+        self.captures = []  # one record a list capture, see _try_start
         # Short views closed here that the block may still be padding: their TRUNCATED event
         # and count are raised only after the pads, which the model does not time.
         self.truncations_unsettled = deque()
@@ -368,7 +394,7 @@ class Model:
             REG_VIEW_CLOSE_TIMEOUT: (0xFFFFFF, 1, 0xFFFFFF),
             REG_DEGREE: (0x7, 1, cfg.MAX_DEGREE), REG_FLUX_REF: (WORD, 1, WORD),
             REG_STARVE_MIN: (0xFFFF, 0, 0xFFFF), REG_SAT_LEVEL: (0xFFFF, 0, 0xFFFF),
-            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0xF, 0, 15),
+            REG_RATE_SHIFT: (0x1F, 0, 16), REG_X_MAX: (0xFFFF, 0, 0xFFFF), REG_MODES: (0x1F, 0, 31),
             REG_DRIFT: (0x0F0F0F, 0, 0x0F0F0F),
             REG_DESC_BASE_LO: word, REG_DESC_BASE_HI: word, REG_DESC_COUNT: (0xFF, 0, 0xFF),
             REG_LOAD_CTRL: (0x3, 0, 3),
@@ -433,12 +459,15 @@ class Model:
         if addr == REG_BUILD2:
             return cfg.ROW_MAX
         if addr == REG_STATUS:
+            flight = self.flight()
             status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
-                      | int(self.in_flight) << 3 | int(self.quiesce is not None) << 4)
+                      | int(flight != NONE_IN_FLIGHT) << 3 | int(self.quiesce is not None) << 4)
             mask = STATUS_PREDICTED
-            if not self.view_active and self.in_flight:
+            if not self.view_active and flight != NONE_IN_FLIGHT:
                 # the last pixel or pad may still wait for its handoff to the rate stage
                 mask &= ~(1 << 2)
+            if flight == MAYBE_IN_FLIGHT:
+                mask &= ~(1 << 3)
             return status, mask
         if addr == REG_IRQ_STATUS:
             if self.truncations_unsettled:
@@ -471,6 +500,10 @@ class Model:
             return self.counters[addr]
         if addr == REG_STAT_VIEW:
             return self.stat["view"]
+        if addr == REG_COMPRESS_VIEW:
+            return self.compress_view
+        if addr == REG_COMPRESS_LENGTH:
+            return self.compress_length
         if addr == REG_STAT_SUMMARY:
             return self.stat["summary"]
         if REG_STAT_FLAG_COUNT <= addr < REG_STAT_FLAG_COUNT + 28:
@@ -511,9 +544,27 @@ class Model:
 
     @property
     def in_flight(self):
-        """Some pixel beat is accepted and not yet reported at the output."""
+        """Some pixel may still be in flight."""
+        return self.flight() != NONE_IN_FLIGHT
+
+    def flight(self, epoch=None):
+        """IN_FLIGHT, MAYBE_IN_FLIGHT or NONE_IN_FLIGHT, for one epoch or for both.
+
+        A pixel of a view without compression leaves at its beat's first offer (or its
+        handshake when offers are not reported). The block takes a compressed pixel at an edge
+        that the ports do not show, after the model predicted it and before the first offer of
+        the data beat that holds its first code bit, and in that window it may or may not be
+        in flight.
+        """
+        epochs = (0, 1) if epoch is None else (epoch,)
         view = self.view
-        return (view is not None and view.holding) or any(not beat.tlast for beat in self.expected)
+        if view is not None and view.holding and view.epoch in epochs:
+            return IN_FLIGHT
+        if any(self.plain_flight[e] for e in epochs):
+            return IN_FLIGHT
+        if any(self.coding_flight[e] for e in epochs):
+            return MAYBE_IN_FLIGHT
+        return NONE_IN_FLIGHT
 
     def _error(self, message):
         self.errors.append(message)
@@ -548,17 +599,19 @@ class Model:
         return run_list(self.cfg, self.tables, self.read, self.resp_error, base, count, params,
                         self.records[self.epoch], self.calibrated, write, check_live, self.addr_w)
 
-    def _old_epoch_in_flight(self):
-        view = self.view
-        if view is not None and view.holding and view.epoch != self.epoch:
-            return True
-        return any(not beat.tlast and beat.info["epoch"] != self.epoch for beat in self.expected)
-
     def _try_start(self):
         if not self.request or self.pending is not None or self.quiesce is not None:
             return
-        if self._old_epoch_in_flight():
+        old = self.epoch ^ 1
+        flight = self.flight(old)
+        if flight == IN_FLIGHT:
             return
+
+        # The model captures at the earliest edge that it can tell. While compressed pixels of
+        # the old epoch may still be in flight the block can capture later, up to the edge at
+        # which the record is closed.
+        self.captures.append({"edge": self.edge, "epoch": old, "drain": self.drain_edges[old],
+                              "closed": None if flight == MAYBE_IN_FLIGHT else self.edge})
         self.request = False
         self.list_ended = False
         base = (self.regs[REG_DESC_BASE_LO] | self.regs[REG_DESC_BASE_HI] << 32)
@@ -612,7 +665,7 @@ class Model:
         active.  A quiesced list runs its write pass from memory here.
         """
         if self.quiesce is not None:
-            if self.view_active or self.in_flight:
+            if self.view_active or self.flight() == IN_FLIGHT:
                 self._error("quiesced write pass while a view is active or a pixel is in flight")
             record = self._write_pass()
             if record is None:
@@ -628,6 +681,22 @@ class Model:
         else:
             record, self.pending = self.pending, None
             self._commit(record)
+
+    def capture_observed(self, edge):
+        """The testbench saw the block capture the list last STARTed, at ``edge`` at the latest.
+
+        The first descriptor read of the list (for an empty list its LOAD_DONE) shows that edge.
+        It must not come before the edge at which the old epoch can have drained. The
+        specification gives no delay from the drain to the capture, so a late capture is not
+        an error here.
+        """
+        if self.request:
+            self._error(f"list captured at edge {edge} while a pixel of the old epoch is in flight")
+            return
+        drain = self.captures[-1]["drain"] if self.captures else None
+        if drain is not None and edge < drain:
+            self._error(f"list captured at edge {edge}, before the old epoch can have drained at "
+                        f"edge {drain}")
 
     def load_end_observed(self):
         """The testbench saw a list end (LOAD_DONE or LOAD_ERROR).
@@ -710,6 +779,7 @@ class Model:
                      record=self.records[self.epoch], summary=summary)
         modes = view.record.params.modes if view.record.params is not None else 0
         view.drift = bool(modes >> MODE_DRIFT & 1)
+        view.compress = bool(modes >> MODE_COMPRESS & 1)
         view.clears, self.air_committed = self.air_committed, False
         if modes & (1 << MODE_CHARGE_SHARING | 1 << MODE_BINNING):
             if view.row_pixels > self.cfg.ROW_MAX:
@@ -785,9 +855,9 @@ class Model:
         if view.pixel_flags & FLAG_QUALITY_MASK:
             view.summary |= 1 << SUM_PIXEL_FLAGS
         view.open = False
-        self._emit(OutBeat(arith.pack_trailer(view.number, view.received, view.summary), True,
-                           {"kind": "trailer", "view": view.number, "summary": view.summary,
-                            "received": view.received, "epoch": view.epoch}))
+        self._emit(view, OutBeat(arith.pack_trailer(view.number, view.received, view.summary), True,
+                                 {"kind": "trailer", "view": view.number, "summary": view.summary,
+                                  "received": view.received, "epoch": view.epoch}))
 
     # DATAPATH
     def _rate_correct(self, view, counts):
@@ -993,10 +1063,10 @@ class Model:
     def _issue(self, view, pixel):
         cfg = self.cfg
         if pixel.padded:
-            self._emit(OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
-                               {"kind": "pad", "view": view.number, "index": pixel.index,
-                                "epoch": view.epoch, "binned": view.binning, "updates": [],
-                                "absorbed": pixel.absorbed}))
+            self._emit(view, OutBeat(arith.pack_pixel(cfg, [0] * cfg.MATERIALS, PAD_FLAGS), False,
+                                     {"kind": "pad", "view": view.number, "index": pixel.index,
+                                      "epoch": view.epoch, "binned": view.binning, "updates": [],
+                                      "absorbed": pixel.absorbed, "row_end": pixel.row_end}))
             return
         params = view.record.params
         flags = pixel.flags
@@ -1013,45 +1083,129 @@ class Model:
             if clipped:
                 flags |= 1 << FLAG_CLIPPED
         view.pixel_flags |= flags
-        self._emit(OutBeat(arith.pack_pixel(cfg, materials, flags), False,
-                           {"kind": "pixel", "view": view.number, "index": pixel.index,
-                            "x": list(pixel.x), "group": group, "degree": params.degree,
-                            "results": results, "materials": materials, "flags": flags,
-                            "out_shift": params.out_shift, "epoch": view.epoch,
-                            "binned": view.binning, "good": pixel.good,
-                            "log_input": pixel.log_input, "levels": pixel.levels,
-                            "offsets": view.offsets if view.drift else None,
-                            "reference": pixel.reference, "updates": pixel.updates,
-                            "absorbed": pixel.absorbed}))
+        beat = OutBeat(arith.pack_pixel(cfg, materials, flags), False,
+                       {"kind": "pixel", "view": view.number, "index": pixel.index,
+                        "row_end": pixel.row_end, "x": list(pixel.x), "group": group,
+                        "degree": params.degree, "results": results, "materials": materials,
+                        "flags": flags, "out_shift": params.out_shift, "epoch": view.epoch,
+                        "binned": view.binning, "good": pixel.good,
+                        "log_input": pixel.log_input, "levels": pixel.levels,
+                        "offsets": view.offsets if view.drift else None,
+                        "reference": pixel.reference, "updates": pixel.updates,
+                        "absorbed": pixel.absorbed})
+        self._emit(view, beat)
+
+    # COMPRESSOR
+    def _emit(self, view, beat):
+        if view.compress:
+            self._compress(view, beat)
+        else:
+            if not beat.tlast:
+                self.plain_flight[view.epoch] += 1
+            self.expected.append(beat)
+        self._match()
+
+    def _compress(self, view, beat):
+        cfg = self.cfg
+        if view.encoder is None:
+            view.encoder = ViewEncoder(cfg.MATERIALS, cfg.out_width)
+            self.streams += 1
+            view.stream = self.streams
+            view.plain, view.row_ends, view.data = [], [], []
+        encoder = view.encoder
+        if beat.tlast:
+            data = encoder.finish()
+        else:
+            # its codes can be offered only after the block took the pixel
+            self.coding.append((view.stream, view.epoch, encoder.bits // cfg.out_width))
+            self.coding_flight[view.epoch] += 1
+            if self.edge is not None:
+                self.drain_edges[view.epoch] = self.edge + 1
+            view.plain.append(beat.tdata)
+            view.row_ends.append(beat.info["row_end"])
+            data = encoder.add_pixel(beat.tdata, beat.info["row_end"])
+        for word in data:
+            index = len(view.data)
+            view.data.append(word)
+            self.expected.append(OutBeat(word, False, {
+                "kind": "data", "view": view.number, "stream": view.stream, "index": index,
+                "epoch": view.epoch}))
+        if not beat.tlast:
+            return
+        info = dict(beat.info, compressed=True, plain=view.plain, row_ends=view.row_ends,
+                    bits=encoder.bits, pixels=encoder.pixels, data=list(view.data))
+        tdata = beat.tdata | 1 << (48 + SUM_COMPRESSED)
+        self.expected.append(OutBeat(tdata, True, info))
 
     # OUTPUT STREAM
-    def _emit(self, beat):
-        self.expected.append(beat)
+    def offer_output(self, tdata, tlast):
+        """A new beat is offered on m_axis (TVALID high, first cycle of the beat).
+
+        PIXEL_COUNT and the statistics change at the edge before the first offer, so report
+        it ahead of a read whose first access cycle is the offer cycle.  Without offers, a beat
+        counts at its handshake.
+        """
+        self.offers.append((tdata, bool(tlast)))
         self._match()
 
     def check_output(self, tdata, tlast):
         """One m_axis handshake; compared in order with the expected beats.
 
         A beat seen before the model can predict it is kept and compared as soon as the
-        prediction exists (``actual``).  Counters and statistics follow the expected beat.
+        prediction exists (``actual``).
         """
         self.actual.append((tdata, bool(tlast)))
         self._match()
 
     def _match(self):
-        matched = False
+        # offers first, since a beat is offered no later than its handshake
+        while self.offers and len(self.expected) > self.offered:
+            tdata, tlast = self.offers.popleft()
+            beat = self.expected[self.offered]
+            if (tdata, tlast) != (beat.tdata, beat.tlast):
+                self._error(f"offered beat mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
+                            f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
+            self.offered += 1
+            self._account(beat)
+
         while self.actual and self.expected:
             tdata, tlast = self.actual.popleft()
             beat = self.expected.popleft()
             if (tdata, tlast) != (beat.tdata, beat.tlast):
                 self._error(f"output mismatch: got {tdata:#x} tlast {int(tlast)}, expected "
                             f"{beat.tdata:#x} tlast {int(beat.tlast)} ({beat.info})")
-            self._account(beat)
-            matched = True
+            if self.offered:
+                self.offered -= 1
+            else:
+                self._account(beat)
+            self._handshake(beat)
 
-        # a held START is captured once the last pixel of the old epoch has left
-        if matched and self.request:
+        # a held START is captured once the last pixel of the old epoch may have left
+        if self.request:
             self._try_start()
+
+    def _handshake(self, beat):
+        info = beat.info
+        if not info.get("compressed"):
+            return
+        self.compress_view = info["view"]
+        self.compress_length = info["bits"] & WORD
+        self.compressed_views.append({"number": info["view"], "plain": info["plain"],
+                                      "row_ends": info["row_ends"], "bits": info["bits"],
+                                      "data": info["data"]})
+
+    def _taken(self, stream, index):
+        """Data beat ``index`` of a compressed view is offered, so every pixel coded into it was
+        taken."""
+        coding = self.coding
+        while coding and coding[0][0] == stream and coding[0][2] <= index:
+            _, epoch, _ = coding.popleft()
+            self.coding_flight[epoch] -= 1
+            if self.coding_flight[epoch]:
+                continue
+            for capture in self.captures:
+                if capture["closed"] is None and capture["epoch"] == epoch:
+                    capture["closed"] = self.edge
 
     def _accumulators_restart(self):
         materials = self.cfg.MATERIALS
@@ -1059,30 +1213,47 @@ class Model:
                              "max": [-0x8000] * materials}
 
     def _account(self, beat):
-        acc = self.accumulators
-        if beat.tlast:
-            if self.truncations_unsettled and beat.info.get("view") == self.truncations_unsettled[0]:
-                self.truncations_unsettled.popleft()
-            self.stat["view"] = beat.tdata & WORD
-            received = (beat.tdata >> 32) & 0xFFFF
-            summary = (beat.tdata >> 48) & 0xFF
-            self.stat["summary"] = summary | received << 16
-            self.stat["flags"] = acc["flags"]
-            self.stat["min"] = acc["min"]
-            self.stat["max"] = acc["max"]
-            self._accumulators_restart()
+        """Counters, statistics and the drain at the edge before a beat is first offered."""
+        info = beat.info
+        if info["kind"] == "data":
+            self._taken(info["stream"], info["index"])
             return
-        self._count(REG_PIXEL_COUNT)
-        flags = (beat.tdata >> (16 * self.cfg.MATERIALS)) & 0xFF
+        if not beat.tlast:
+            self.plain_flight[info["epoch"]] -= 1
+            if self.edge is not None:
+                self.drain_edges[info["epoch"]] = self.edge
+            self._count(REG_PIXEL_COUNT)
+            self._accumulate(beat.tdata)
+            return
+        if info.get("compressed"):
+            self.counters[REG_PIXEL_COUNT] = (self.counters[REG_PIXEL_COUNT]
+                                              + info["pixels"]) & WORD
+            for plain in info["plain"]:
+                self._accumulate(plain)
+        if self.truncations_unsettled and info.get("view") == self.truncations_unsettled[0]:
+            self.truncations_unsettled.popleft()
+        acc = self.accumulators
+        self.stat["view"] = beat.tdata & WORD
+        received = (beat.tdata >> 32) & 0xFFFF
+        summary = (beat.tdata >> 48) & 0xFF & ~(1 << SUM_COMPRESSED)
+        self.stat["summary"] = summary | received << 16
+        self.stat["flags"] = acc["flags"]
+        self.stat["min"] = acc["min"]
+        self.stat["max"] = acc["max"]
+        self._accumulators_restart()
+
+    def _accumulate(self, tdata):
+        acc = self.accumulators
+        flags = (tdata >> (16 * self.cfg.MATERIALS)) & 0xFF
         for f in range(7):
             if flags >> f & 1:
                 acc["flags"][f] = (acc["flags"][f] + 1) & WORD
         if not flags >> FLAG_PADDED & 1:
             for m in range(self.cfg.MATERIALS):
-                value = arith.sign_extend(beat.tdata >> (16 * m), 16)
+                value = arith.sign_extend(tdata >> (16 * m), 16)
                 acc["min"][m] = min(acc["min"][m], value)
                 acc["max"][m] = max(acc["max"][m], value)
 
     def drained(self):
         """True when every predicted beat has been matched."""
-        return not self.expected and not self.actual
+        return not self.expected and not self.actual and not self.offers
