@@ -52,6 +52,7 @@ UNIT_TESTS = {
     "pmd_reset_sync": "top.random_start",
     "pmd_binning": "unit.binning",
     "pmd_air_drift": "unit.air_drift",
+    "pmd_compress": "unit.compress",
 }
 
 # CANDIDATE LINES
@@ -583,6 +584,18 @@ FEATURE_DRAWS = {
         "since": "e00705b",
         "skip_commits": ["d738794", "296bea9", "798e806", "afae4b3"],
         "tests": {"pmd_regs": "drift.register_reads", "pmd_view_seq": "drift.air_reload_under_traffic"},
+    },
+    # Only the lines changed since c877eac are drawn. The packer, the statistics and the registers
+    # keep their usual tests for other draws, but those leave compression off, so their rows run
+    # the compression runs that read the changed lines.
+    "compress": {
+        "seed": "pmd_compress_1",
+        "first_id": 78,
+        "rows": 10,
+        "units": ["pmd_compress", "pmd_out_pack", "pmd_stats", "pmd_regs"],
+        "since": "c877eac",
+        "tests": {"pmd_out_pack": "compress.mode_toggle_backpressure",
+                  "pmd_stats": "compress.register_reads", "pmd_regs": "compress.register_reads"},
     },
 }
 
