@@ -173,7 +173,32 @@ module pmd_cover
     input logic                     drift_hold_i,
     input logic                     drift_start_i,
     input logic                     drift_start_clear_i,
-    input logic                     drift_start_copy_i
+    input logic                     drift_start_copy_i,
+
+    // compressor input
+    input logic                  compress_take_i,
+    input logic [OUT_DATA_W-1:0] compress_in_data_i,
+    input logic                  compress_in_last_i,
+    input logic                  compress_in_row_end_i,
+    input logic                  compress_binning_i,  // BINNING of the beat's epoch
+    input logic                  compress_view_start_i,
+    input logic                  compress_beat_compressed_i,
+    input logic                  compress_row_start_i,
+    input int unsigned           compress_pixel_count_i,
+
+    // compressor coder and packer
+    input logic                  compress_code_i,  // a code leaves the predict stage
+    input logic                  compress_material_i,
+    input logic [  RICE_K_W-1:0] compress_k_i,
+    input logic                  compress_escape_i,
+    input logic [     OUT_W-1:0] compress_value_i,
+    input logic                  compress_coder_empty_i,
+    input logic                  compress_close_i,
+    input int unsigned           compress_fill_i,
+    input logic                  compress_field_fits_i,
+    input logic                  compress_full_beat_i,
+    input logic                  compress_out_free_i,
+    input logic                  compress_length_held_i
 );
 
   localparam int unsigned LANES = CFG.LANES;
@@ -181,7 +206,7 @@ module pmd_cover
   localparam int unsigned REQUEST_W = REQUESTS_W / LANES;
   localparam int unsigned FLAG_BASE = CFG.MATERIALS * OUT_W;
   localparam int unsigned PIXEL_FLAGS = 7;
-  localparam int unsigned SUMMARY_BITS = 7;
+  localparam int unsigned SUMMARY_BITS = 8;
   localparam int unsigned SUMMARY_BASE = VIEW_W + 16;
   localparam int unsigned LOAD_ERRORS = 12;
   localparam int unsigned STALL_W = 8;
@@ -747,6 +772,165 @@ module pmd_cover
         last_drift_q != 1'(mode) && !references_empty);
   end
 
+  // SINOGRAM COMPRESSION
+  localparam int unsigned MATERIALS = CFG.MATERIALS;
+  localparam int unsigned MATERIAL_W = clog2_min1(MATERIALS);
+  localparam int unsigned RICE_KS = 1 << RICE_K_W;
+  localparam int unsigned FLAG_CODE_BITS = 7;
+  localparam int unsigned ROW_WIDE_BIT = SUMMARY_BASE + SUM_ROW_WIDE;
+
+  logic                  material_code;
+  logic                  flags_code;
+  logic                  view_first_beat;
+  logic                  compressed_trailer_take;
+  logic [MATERIAL_W-1:0] material_q;  // material of the code at the predict stage
+
+  assign material_code = compress_code_i && compress_material_i;
+  assign flags_code = compress_code_i && !compress_material_i;
+  assign view_first_beat = compress_take_i && compress_view_start_i && !compress_in_last_i;
+  assign compressed_trailer_take = compress_take_i && compress_in_last_i &&
+      compress_beat_compressed_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      material_q <= '0;
+    end else if (flags_code) begin
+      material_q <= '0;
+    end else if (material_code) begin
+      material_q <= material_q + 1'b1;
+    end
+  end
+
+  // codes
+  for (genvar k = 0; k < RICE_KS; k++) begin : g_rice_k
+    code_k :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        material_code && compress_k_i == RICE_K_W'(k));
+  end
+
+  for (genvar m = 0; m < MATERIALS; m++) begin : g_escape
+    material_escape :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        material_code && compress_escape_i && material_q == MATERIAL_W'(m));
+  end
+
+  compress_flags_code :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flags_code && compress_value_i[FLAG_CODE_BITS-1:0] != '0);
+
+  // The second close of a view whose field did not fit also sees an empty packer, so the free
+  // bits of the last code are counted only at the first close.
+  logic field_deferred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      field_deferred_q <= 1'b0;
+    end else if (compress_close_i) begin
+      field_deferred_q <= !compress_field_fits_i;
+    end
+  end
+
+  // view field and free bits
+  compress_field_with_codes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_close_i && compress_field_fits_i && compress_fill_i != 0);
+
+  compress_field_alone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_close_i && compress_field_fits_i && compress_fill_i == 0);
+
+  compress_last_code_fills_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_close_i && compress_fill_i == 0 && !field_deferred_q);
+
+  for (genvar free = VIEW_FIELD_W - 1; free <= VIEW_FIELD_W + 1; free++) begin : g_free_bits
+    last_code_free :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        compress_close_i && compress_fill_i == OUT_DATA_W - free);
+  end
+
+  // view shapes
+  compress_one_pixel_row :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_take_i && !compress_in_last_i && compress_beat_compressed_i &&
+      compress_row_start_i && compress_in_row_end_i);
+
+  compress_one_pixel_view :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compressed_trailer_take && compress_pixel_count_i == 1);
+
+  // compression between back-to-back views
+  logic compress_view_seen_q;
+  logic last_compressed_q;  // mode of the view before
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compress_view_seen_q <= 1'b0;
+      last_compressed_q    <= 1'b0;
+    end else if (compress_take_i && compress_in_last_i) begin
+      compress_view_seen_q <= 1'b1;
+      last_compressed_q    <= compress_beat_compressed_i;
+    end
+  end
+
+  // Index 1 is a compressed view behind one without compression, index 0 the reverse. Behind
+  // means that the trailer of the view before is still in the output register.
+  for (genvar mode = 0; mode < 2; mode++) begin : g_compress_switch
+    view_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        view_first_beat && compress_view_seen_q && compress_beat_compressed_i == 1'(mode) &&
+        last_compressed_q != 1'(mode));
+
+    view_switch_behind :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        view_first_beat && compress_view_seen_q && compress_beat_compressed_i == 1'(mode) &&
+        last_compressed_q != 1'(mode) && m_axis_tvalid_i && m_axis_tlast_i);
+  end
+
+  // ROW_WIDE between binned views
+  logic view_binning_q;  // BINNING of the epoch of the view at the input
+  logic trailer_binned;
+  logic trailer_wide_compressed;
+  logic wide_compressed_q;  // the view before was a compressed ROW_WIDE view
+  logic binned_q;
+  logic binned_before_q;  // the view before that was binned
+
+  assign trailer_binned = !compress_view_start_i && view_binning_q &&
+      !compress_in_data_i[ROW_WIDE_BIT];
+  assign trailer_wide_compressed = compress_beat_compressed_i && compress_in_data_i[ROW_WIDE_BIT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_binning_q    <= 1'b0;
+      wide_compressed_q <= 1'b0;
+      binned_q          <= 1'b0;
+      binned_before_q   <= 1'b0;
+    end else begin
+      if (view_first_beat) begin
+        view_binning_q <= compress_binning_i;
+      end
+      if (compress_take_i && compress_in_last_i) begin
+        wide_compressed_q <= trailer_wide_compressed;
+        binned_q          <= trailer_binned;
+        binned_before_q   <= binned_q;
+      end
+    end
+  end
+
+  compress_row_wide_between_binned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_take_i && compress_in_last_i && trailer_binned && wide_compressed_q &&
+      binned_before_q);
+
+  // output stalls
+  compress_full_beat_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_full_beat_i && !compress_out_free_i);
+
+  compress_next_view_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      compress_length_held_i && !compress_coder_empty_i);
+
 endmodule
 
 bind pmd_top pmd_cover #(
@@ -886,5 +1070,26 @@ bind pmd_top pmd_cover #(
     .drift_hold_i                (u_log_norm.hold),
     .drift_start_i               (u_log_norm.u_air_drift.start),
     .drift_start_clear_i         (u_log_norm.u_air_drift.start_clear_i),
-    .drift_start_copy_i          (u_log_norm.u_air_drift.start_copy_i)
+    .drift_start_copy_i          (u_log_norm.u_air_drift.start_copy_i),
+    .compress_take_i             (u_compress.take),
+    .compress_in_data_i          (pack_data),
+    .compress_in_last_i          (pack_last),
+    .compress_in_row_end_i       (pack_row_end),
+    .compress_binning_i          (params[pack_epoch].modes[MODE_BINNING]),
+    .compress_view_start_i       (u_compress.view_start_q),
+    .compress_beat_compressed_i  (u_compress.beat_compressed),
+    .compress_row_start_i        (u_compress.row_start_q),
+    .compress_pixel_count_i      (int'(u_compress.pixel_count_q)),
+    .compress_code_i             (u_compress.s1_valid_q && u_compress.advance),
+    .compress_material_i         (u_compress.s1_material_q),
+    .compress_k_i                (u_compress.k),
+    .compress_escape_i           (u_compress.escape),
+    .compress_value_i            (u_compress.s1_value_q),
+    .compress_coder_empty_i      (u_compress.coder_empty),
+    .compress_close_i            (u_compress.close_view),
+    .compress_fill_i             (int'(u_compress.fill_q)),
+    .compress_field_fits_i       (u_compress.field_fits),
+    .compress_full_beat_i        (u_compress.full_beat),
+    .compress_out_free_i         (u_compress.out_free),
+    .compress_length_held_i      (u_compress.length_held)
 );
