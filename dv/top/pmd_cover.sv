@@ -850,10 +850,11 @@ module pmd_cover
   end
 
   // view shapes
+  // The first row is left out, so that a view of one pixel does not stand for a row of one.
   compress_one_pixel_row :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       compress_take_i && !compress_in_last_i && compress_beat_compressed_i &&
-      compress_row_start_i && compress_in_row_end_i);
+      !compress_view_start_i && compress_row_start_i && compress_in_row_end_i);
 
   compress_one_pixel_view :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
