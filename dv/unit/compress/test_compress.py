@@ -457,7 +457,9 @@ async def bench_for(dut, seed):
     for name in ("in_valid_i", "in_data_i", "in_last_i", "in_row_end_i", "in_epoch_i",
                  "compress_i", "m_axis_tready_i"):
         getattr(dut, name).value = 0
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    # The clock starts low so that its first rising edge comes after reset is asserted, because
+    # the unit's reset assertions sample the reset at every edge.
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
     bench = Bench(dut, seed)
     await bench.reset()
     await bench.step()
@@ -520,8 +522,7 @@ async def test_full_range(dut):
     pixels = bench.pixels_max
     flags = stimulus.flags(pixels, rate=0.5)
     flags[0] = 0x7F
-    longest = stimulus.view(stimulus.full_range(pixels), 64, True, flags=flags)
-    views.append(longest)
+    views.append(stimulus.view(stimulus.full_range(pixels), 64, True, flags=flags))
     await bench.run(views)
 
     escapes = [0] * materials
@@ -537,14 +538,15 @@ async def test_full_range(dut):
         assert bench.data_beats[view] == ceil_div(view.bits + FIELD_W, width)
         assert bench.data_beats[view] <= ceil_div(view.pixels * pixel_bound + FIELD_W, width)
     assert largest_pixel <= pixel_bound
-    long_bound = ceil_div(longest.pixels * pixel_bound + FIELD_W, width)
+    largest = max(views, key=lambda view: bench.data_beats[view])
+    largest_bound = ceil_div(largest.pixels * pixel_bound + FIELD_W, width)
     dut._log.info("worst case, %s: MATERIALS %d, W %d, largest code bits a pixel %d (bound %d), "
-                  "largest mean %.2f bits a pixel over a view (%d pixels), escapes by material %s",
+                  "largest mean %.2f bits a pixel in a view of %d pixels, escapes by material %s",
                   run_name(), materials, width, largest_pixel, pixel_bound,
                   densest.bits / densest.pixels, densest.pixels, escapes)
-    dut._log.info("worst case, %s: view of %d full-range pixels, B %d, %d data beats "
-                  "(bound %d beats, %d plain pixel beats)", run_name(), longest.pixels,
-                  longest.bits, bench.data_beats[longest], long_bound, longest.pixels)
+    dut._log.info("worst case, %s: largest view %d data beats for %d full-range pixels, B %d "
+                  "(bound %d beats)", run_name(), bench.data_beats[largest], largest.pixels,
+                  largest.bits, largest_bound)
     bench.report("full range")
 
 
@@ -760,6 +762,10 @@ async def test_rate(dut):
                   "index of the code that completes it (cycles: beats)", run_name(),
                   dict(latencies))
     assert set(latencies) == {OFFER_LATENCY}, f"data beats offered at latencies {dict(latencies)}"
+    trailer_waits = [bench.trailer_taken[view] - bench.taken[view][-1]
+                     for view in views if view.compressed]
+    dut._log.info("rate, %s: compressed trailer taken %d to %d cycles after the last pixel",
+                  run_name(), min(trailer_waits), max(trailer_waits))
     dut._log.info("rate, %s: compressed pixel intervals %d to %d cycles, mean %.3f (MATERIALS + 1 "
                   "= %d); view period beyond MATERIALS + 1 a pixel: %d to %d cycles", run_name(),
                   min(intervals), max(intervals), sum(intervals) / len(intervals), materials + 1,
