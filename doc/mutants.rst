@@ -177,15 +177,14 @@ one call with the arguments of ``make mutant-<id>`` and three runs at a time
 --jobs 3 M78 ... M87``), which took 68 seconds. M79 and M82 were killed by
 ``compress.mode_toggle_backpressure`` (a mismatch of an offered beat) and M80 by
 ``compress.register_reads`` (a PIXEL_COUNT read of 0 where the model gives 64). The baseline of
-``unit.compress`` failed on the unchanged copy, so the seven rows of the compressor were not
-judged. All ten of its cases passed, but the simulator logged ``a_quiet_in_reset`` of
-``pmd_compress`` at time 0 and ended with exit status 1. Each of the seven rows failed
-``test_random_views`` with a mismatch of a data beat, which is not counted as a kill while the
-baseline fails. The seven rows then ran against ``compress.alone`` on a copy of the tree whose
-table named that run, with the same script and arguments. Its baseline passed in 130 seconds, and
-all seven rows were killed by a mismatch of an offered data beat, in 148 seconds for the whole
-call. ``make mutant-M78`` and the other rows of the compressor stay unjudged until the baseline of
-``unit.compress`` passes (see Known issues).
+``unit.compress`` failed in that call, so the seven rows of the compressor were not judged. All
+ten of its cases passed, but ``a_quiet_in_reset`` of ``pmd_compress`` failed at time 0, because
+the testbench's clock rose before the reset had been sampled, and the simulator exited with
+status 1. Once the testbench started its clock low, the seven rows ran again in one call with two
+runs at a time. The baseline passed in 103 seconds, and each row was killed by
+``test_random_views`` with a mismatch of a data beat, within 5 seconds. Before that fix the seven
+rows had also run against ``compress.alone`` on a copy of the tree whose table named that run, and
+all seven were killed there too.
 
 The first run of all rows after pile-up correction failed. M06 and M21 had lost their lines, and
 ``unit.neighbour`` failed on the unchanged copy, because its testbench still packed the modes of
@@ -698,7 +697,7 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``end else if (advance) begin``
      - ``end else if (!(advance)) begin``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M79
      - out_pack
      - 222
@@ -719,7 +718,7 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``end else if (escape) begin``
      - ``end else if (!(escape)) begin``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M82
      - out_pack
      - 200
@@ -733,35 +732,35 @@ judged. With the testbench fixed and the two rows replaced, the run above passed
      - ``sum + RICE_SUM_W'(s1_value_q)``
      - ``sum - RICE_SUM_W'(s1_value_q)``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M84
      - compress
      - 321
      - ``{s1_value_q[FLAG_BITS-1:0], 1'b1}``
      - ``{s1_value_q[FLAG_BITS-1:0], 1'b0}``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M85
      - compress
      - 329
      - ``{(RICE_LIMIT - 1) {1'b1}}``
      - ``{(RICE_LIMIT + 1) {1'b1}}``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M86
      - compress
      - 68
      - ``scaled = sum >> RICE_SUM_SHIFT;``
      - ``scaled = sum << RICE_SUM_SHIFT;``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
    * - M87
      - compress
      - 345
      - ``sum_rotate ? sum_q[NEXT_SUM] : sum_q[0]``
      - ``sum_rotate ? sum_q[0] : sum_q[NEXT_SUM]``
      - unit.compress
-     - unjudged, killed by compress.alone
+     - killed
 
 Line numbers are those at the draw, and the old and new text in the table is cut to the part
 that changes. ``dv/mutants.tsv`` holds each whole line.
@@ -783,15 +782,12 @@ mode-fault line that binning extended, but its fault falls on the pile-up term, 
 ``test_pileup_image`` of ``unit.cal_loader`` caught it. Every one of the ten rows of drift was
 killed by its first test. M69 holds the first pixel of every view at the offset-subtract stage,
 so the first case of ``unit.log_norm`` stopped on its watchdog. M73 was caught by the PSLVERR of a
-DRIFT_OFFSET read and M70 by an output mismatch after the AIR reload. Of the ten rows of
-compression, the three of the packer and the statistics were killed by their first test. The
-seven of the compressor are unjudged by ``unit.compress``, whose baseline fails, and were each
-killed by ``compress.alone``. M78 moves the valid bit of the code stage only while the coder
-stalls, M81 swaps escapes and Rice codes, M83 breaks the running sum and M86 the k taken from it,
-M84 clears the first bit of a flags code with a flag set, M85 adds two ones to the unary prefix,
-and M87 takes k from the sum of the wrong material. The table holds 80 rows. Of the 70 rows
-before compression, 65 were killed, 4 proved equivalent and 1 waived. Seven rows left the
-table:
+DRIFT_OFFSET read and M70 by an output mismatch after the AIR reload. Every one of the ten rows of
+compression was killed by its first test. M78 moves the valid bit of the code stage only while the
+coder stalls, M81 swaps escapes and Rice codes, M83 breaks the running sum and M86 the k taken from
+it, M84 clears the first bit of a flags code with a flag set, M85 adds two ones to the unary
+prefix, and M87 takes k from the sum of the wrong material. The table holds 80 rows. Of the 70 rows
+before compression, 65 were killed, 4 proved equivalent and 1 waived. Seven rows left the table:
 
 * M26 (ram_1p, line 20, ``result = result + (longint'(a) << i);`` to
   ``result = result - (longint'(a) << i);``). The simulator refused the wrapped size constant
@@ -933,14 +929,7 @@ Known issues
 
 A survivor that is neither proved nor waived fails ``make mutants``, unless
 ``dv/known_issues.txt`` lists it as ``mutants.<id>`` with a reason. A listed survivor is
-reported with that reason and does not fail the run. No row is listed.
-
-The baseline of ``unit.compress`` fails, so ``make mutant-<id>`` of M78, M81 and M83 to M87 ends
-with a failed baseline. Every case of the test passes, but ``a_quiet_in_reset`` of
-``pmd_compress`` fails at time 0 of the run, before the testbench's reset has been sampled, and
-the simulator then exits with status 1. ``unit.compress.m1`` fails in the same way, and
-``unit.compress.m8`` was not run. The rows are judged by their first test once that test
-passes. A build error, a
+reported with that reason and does not fail the run. No row is listed. A build error, a
 time-out, an undecided proof or a failed baseline fails the run whether or not it is listed. The
 run ends with one line giving the rows killed, proved, waived, listed as known issues and
 surviving.
