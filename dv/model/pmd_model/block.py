@@ -1119,8 +1119,7 @@ class Model:
             # its codes can be offered only after the block took the pixel
             self.coding.append((view.stream, view.epoch, encoder.bits // cfg.out_width))
             self.coding_flight[view.epoch] += 1
-            if self.edge is not None:
-                self.drain_edges[view.epoch] = self.edge + 1
+            self._leaving(view.epoch, 1)
             view.plain.append(beat.tdata)
             view.row_ends.append(beat.info["row_end"])
             data = encoder.add_pixel(beat.tdata, beat.info["row_end"])
@@ -1194,6 +1193,14 @@ class Model:
                                       "row_ends": info["row_ends"], "bits": info["bits"],
                                       "data": info["data"]})
 
+    def _leaving(self, epoch, delay):
+        """A pixel of ``epoch`` can leave flight from ``delay`` edges after the current one."""
+        if self.edge is None:
+            return
+        edge = self.edge + delay
+        last = self.drain_edges[epoch]
+        self.drain_edges[epoch] = edge if last is None else max(last, edge)
+
     def _taken(self, stream, index):
         """Data beat ``index`` of a compressed view is offered, so every pixel coded into it was
         taken."""
@@ -1220,8 +1227,7 @@ class Model:
             return
         if not beat.tlast:
             self.plain_flight[info["epoch"]] -= 1
-            if self.edge is not None:
-                self.drain_edges[info["epoch"]] = self.edge
+            self._leaving(info["epoch"], 0)
             self._count(REG_PIXEL_COUNT)
             self._accumulate(beat.tdata)
             return
