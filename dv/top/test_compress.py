@@ -16,7 +16,7 @@ from neighbour_stimulus import MODES, build_config
 from pileup_stimulus import full_list, plausible_table, spread_counts, start_pending_list
 from pmd_model import Config
 from pmd_tb import (ACTIVE_MODES, IRQ_COMMIT_DONE, IRQ_ENABLE, MODE_CHARGE_SHARING, MODE_PILEUP,
-                    PIXEL_COUNT, PIXELS_PER_VIEW, STAT_FLAG_COUNT, STAT_SUMMARY,
+                    PIXEL_COUNT, PIXELS_PER_VIEW, STAT_FLAG_COUNT, STAT_MIN, STAT_SUMMARY,
                     STAT_VIEW, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_binning import BinningSoak, binned_view_cycles
 from test_neighbour import wait_until
@@ -145,6 +145,7 @@ async def with_modes(dut, seed, modes, make_views, ppv=256, row=16, bad=None, dr
 
 @cocotb.test()
 async def test_with_charge_sharing(dut):
+    """Charge sharing in rows of 16: phantom, texture and a truncated view."""
     def make(bench):
         scenes = bench.scenes
         return [scenes.phantom(256), scenes.textured(256, 2000, 30000), scenes.phantom(256),
@@ -155,6 +156,7 @@ async def test_with_charge_sharing(dut):
 
 @cocotb.test()
 async def test_with_pileup(dut):
+    """Pile-up correction over phantom views and totals spread over every rate segment."""
     def make(bench):
         rng = np.random.default_rng(1103)
         scenes = bench.scenes
@@ -166,6 +168,7 @@ async def test_with_pileup(dut):
 
 @cocotb.test()
 async def test_with_binning(dut):
+    """Binning in rows of 16 with bad pixels and a truncated view, one beat a block."""
     def make(bench):
         scenes = bench.scenes
         return [scenes.phantom(256), scenes.textured(256), scenes.phantom(256), scenes.phantom(170)]
@@ -175,6 +178,7 @@ async def test_with_binning(dut):
 
 @cocotb.test()
 async def test_with_drift(dut):
+    """Drift tracking with air columns at each end of rows of 16, at three levels."""
     def make(bench):
         scene = Scene(bench.tb, bench.physical, 1105)
         return [scene.pixels(256, 16, (2, 2), level) for level in (1.06, 1.05, 0.95)] \
@@ -185,6 +189,8 @@ async def test_with_drift(dut):
 
 @cocotb.test()
 async def test_all_modes(dut):
+    """Every mode on in rows of 15 with bad pixels, so that each block row ends in a block of
+    one column."""
     ppv, row = 240, 15
     bad = {0, 14, 15, 29, 31, 46, 60, 61, 75, 76, 120, 121, 135, 136, 199}
 
@@ -289,8 +295,8 @@ async def test_row_pixels_rewrite(dut):
 # SHORT, LONG AND IDLE-CLOSED VIEWS
 async def short_run(bench, pixel_sets, compressed):
     """A view truncated by the next header, an overlong view, a header alone, a view closed by
-    the idle timeout, a one-pixel view and a one-pixel view left empty, and 3,000 of 4,096
-    pixels closed by the idle timeout."""
+    the idle timeout, a one-pixel view and a one-pixel view left empty, and 750 of 1,024 pixels
+    closed by the idle timeout."""
     tb = bench.tb
     numbers = []
     await bench.set_view(256, 16)
@@ -301,8 +307,8 @@ async def short_run(bench, pixel_sets, compressed):
     for pixels in pixel_sets[4:6]:
         numbers.append(bench.send(pixels, compressed=compressed))
     await tb.drain()
-    if tb.config.PIXELS_MAX >= 4096:
-        await bench.set_view(4096, 64)
+    if tb.config.PIXELS_MAX >= 1024:
+        await bench.set_view(1024, 64)
         numbers.append(bench.send(pixel_sets[6], compressed=compressed))
         await tb.drain()
     return numbers
@@ -310,16 +316,16 @@ async def short_run(bench, pixel_sets, compressed):
 
 @cocotb.test()
 async def test_short_views(dut):
-    """Truncated, overlong, empty and idle-closed views with compression, and a view of 4,096
-    pixels of which 3,000 arrive, so that 1,096 pads follow. Every view is decoded from its own
-    beats, its pads must decode as pads, and the same views without compression must give the
-    decoded beats."""
+    """Truncated, overlong, empty and idle-closed views with compression, and a view of 1,024
+    pixels of which 750 arrive, so that 274 pads follow and k falls to 0. Every view is decoded
+    from its own beats, its pads must decode as pads, and the same views without compression
+    must give the decoded beats."""
     seed = 1109
     bench = await compress_bench(dut, seed, ppv=256, row=16, timeout=500, max_cycles=900_000)
     tb, scenes = bench.tb, bench.scenes
     tb.set_backpressure(0.3, burst=8)
     pixel_sets = [scenes.phantom(180), scenes.phantom(276), [], scenes.phantom(100),
-                  scenes.phantom(1), [], scenes.phantom(3000)]
+                  scenes.phantom(1), [], scenes.phantom(750)]
     first = await short_run(bench, pixel_sets, True)
     await bench.commit(0)
     second = await short_run(bench, pixel_sets, False)
@@ -645,7 +651,7 @@ class Reads:
         materials = tb.config.MATERIALS
         self.others = [PIXEL_COUNT, STAT_VIEW, STAT_SUMMARY, COMPRESS_VIEW, COMPRESS_LENGTH,
                        *(STAT_FLAG_COUNT + 4 * f for f in (2, 5))]
-        self.others += [0x340 + 4 * m for m in range(materials)]
+        self.others += [STAT_MIN + 4 * m for m in range(materials)]
 
     async def run(self):
         tb = self.tb
