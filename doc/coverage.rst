@@ -50,13 +50,18 @@ reached it. The cover points are counted per instance, so each lane and each loo
 Results
 -------
 
-The figures below were measured on commit 1c46f21 by ``make coverage`` over the short list of
-50 runs, as ``.ci/run`` runs it on eight cores (584 s side by side with the other CI targets).
-``make coverage COVERAGE_LIST=full`` on the same commit, over the 192 runs of the CI and full lists,
-gave the same figures (3,095 of 3,103 lines, 1,445 of 1,452 branches, 379 of 379 cover points) and
-the same missed lines, so the full list reaches nothing that the short list misses. It took 667 s
-with the models already built, beside the last proofs of ``make formal-long``, after a first run
-was stopped by mistake part way.
+The figures below were measured on commit 988f2e5 by ``make -j8 coverage`` over the short list
+of 73 runs, the 23 runs of compression included, in 584 s on eight cores shared with other jobs.
+``soak.compress.default`` failed in that measurement, because the soak drew no view with
+ROW_PIXELS above ROW_MAX and a row mode on, which it requires of itself. The report therefore
+ended with a failure, but the run wrote its coverage file and is counted.
+
+Before compression, on commit 1c46f21, the short list of 50 runs gave 3,095 of 3,103 lines, 1,445
+of 1,452 branches and 379 of 379 cover points. ``make coverage COVERAGE_LIST=full`` on that
+commit, over the 192 runs of the CI and full lists, gave the same figures and the same missed
+lines, so the full list reached nothing that the short list missed. It took 667 s with the models
+already built, beside the last proofs of ``make formal-long``, after a first run was stopped by
+mistake part way. The full list has not been measured since compression.
 
 .. list-table::
    :header-rows: 1
@@ -107,6 +112,11 @@ was stopped by mistake part way.
      - 100.0
      - 11/11
      - 100.0
+   * - rtl/pmd_compress.sv
+     - 204/204
+     - 100.0
+     - 90/91
+     - 98.9
    * - rtl/pmd_crc32.sv
      - 10/10
      - 100.0
@@ -158,7 +168,7 @@ was stopped by mistake part way.
      - 126/126
      - 100.0
    * - rtl/pmd_out_pack.sv
-     - 89/89
+     - 92/92
      - 100.0
      - 35/35
      - 100.0
@@ -188,7 +198,7 @@ was stopped by mistake part way.
      - 99/99
      - 100.0
    * - rtl/pmd_regs.sv
-     - 222/222
+     - 224/224
      - 100.0
      - 52/52
      - 100.0
@@ -203,32 +213,33 @@ was stopped by mistake part way.
      - 16/16
      - 100.0
    * - rtl/pmd_stats.sv
-     - 42/42
+     - 47/47
      - 100.0
-     - 18/18
+     - 20/20
      - 100.0
    * - rtl/pmd_top.sv
-     - 88/94
-     - 93.6
-     - 53/53
-     - 100.0
+     - 135/141
+     - 95.7
+     - 77/78
+     - 98.7
    * - rtl/pmd_view_seq.sv
      - 83/83
      - 100.0
      - 33/33
      - 100.0
    * - total
-     - 3,095/3,103
-     - 99.7
-     - 1,445/1,452
-     - 99.5
+     - 3,356/3,364
+     - 99.8
+     - 1,561/1,570
+     - 99.4
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in ``dv/top/pmd_cover.sv`` and are listed with
-their meaning in ``dv/cover_points.txt``. On commit 1c46f21 the short list hit all 379, counting
-each lane and phase of every build, the 24 binning points and the 20 air-drift points included.
+their meaning in ``dv/cover_points.txt``. On commit 988f2e5 the short list hit all 415, counting
+each lane and phase of every build, the 24 binning points, the 20 air-drift points and the 36
+compression points included.
 Only the binning runs of ``dv/top/tests_binning.mk`` hit the binning points, and every one of them
 is in the short list.
 
@@ -251,9 +262,9 @@ is in the short list.
    * - pixel flags on output beats
      - 7
      - 7
-   * - trailer summary bits, ROW_WIDE included
-     - 7
-     - 7
+   * - trailer summary bits, ROW_WIDE and COMPRESSED included
+     - 8
+     - 8
    * - loader errors, MODE_TABLE included
      - 12
      - 12
@@ -282,6 +293,15 @@ is in the short list.
        before in the log unit
      - 20
      - 20
+   * - sinogram compression: every k from 0 to 15 in a material code, an escape in each
+       material, a flags code with a flag set, the view field with the last code and in a beat
+       of its own, a last code that leaves 0, 31, 32 and 33 bits free, a row of one pixel after
+       the first row, a view of one pixel, a compression switch each way with and without the
+       trailer before still on the output, a compressed ROW_WIDE view between binned views, a
+       full beat held under an output stall, and codes of the next view held behind a
+       compressed trailer
+     - 35
+     - 35
    * - lane starts, and each lane's fetch at each phase, at LANES 4, 8 and 16
      - 272
      - 272
@@ -366,6 +386,33 @@ We expect, from reading the test and without a trace, that the withheld tail of 
 fits in the stages after the block formation while the output is stalled. A tail longer than that
 buffering should make the run hit the point, which only ``soak.binning.lanes16`` hits now.
 
+The compression points watch the compressor. A k is counted when a material code, escapes
+included, leaves the predict stage with that k, and an escape is counted by the material of its
+code within the pixel. A flags code counts when one of flag bits 0 to 6 is set. The view field and
+the free bits are read when the coder closes a view. The field goes with the last code when the
+packer holds code bits and the field fits, and into a beat of its own when the packer is empty. A
+field that does not fit makes the coder close the view twice, first for the beat of the last code
+and then for the field, so the free bits are counted only at the first close. The free bits are W
+less the packer's fill, and 0 free bits is a last code that ends on a beat boundary.
+
+A row of one pixel is a compressed pixel that both starts and ends its row. The view's first
+pixel is left out, so that a view of one pixel, a point of its own, does not count as a row of
+one. A compression switch compares the mode of a view's first beat at the compressor's input with
+that of the view before, and it counts as behind the view before when that view's trailer is
+still in the output register. Binned means BINNING in the epoch of the view's first beat and no
+ROW_WIDE in its trailer, and the ROW_WIDE point is a binned view whose trailer is taken behind a
+compressed ROW_WIDE view that itself followed a binned view. The stall point is a cycle in which
+the packer holds a full beat that the output register cannot take. The last point is a cycle in
+which a compressed trailer waits on the output while codes of the next view wait in the coder.
+
+On commit c93964b the short list of 72 runs missed only the row of one pixel. The view of one
+pixel in ``compress.short_views`` was then the only compressed row of one pixel, and the point
+leaves it out. ``compress.one_pixel_rows`` (``dv/top/test_compress_rows.py``) was added for it. It
+sends views of 17 pixels in rows of 16, 12 pixels in rows of 1 and 33 pixels in rows of 4 under
+backpressure, first compressed and then plain, and every compressed view must decode to its plain
+twin. ``make coverage-run-compress.one_pixel_rows`` alone hit the point 13 times, once for each
+such row. On 988f2e5 ``soak.compress.bins2`` hits it too.
+
 The rare points are hit by few runs:
 
 ================================== =============================================================
@@ -399,10 +446,26 @@ drift on behind the view before    ``drift.mode_toggle_backpressure``, ``soak.bi
 drift off behind the view before   ``drift.mode_toggle_backpressure``, ``soak.binning.bins2`` and
                                    ``soak.binning.bins6``
 bad reference block left out       ``drift.all_modes`` and ``drift.with_binning``
+compressed row of one pixel        ``compress.one_pixel_rows`` and ``soak.compress.bins2``
+compressed view of one pixel       ``compress.short_views``
+compressed ROW_WIDE between binned ``compress.row_pixels_rewrite``
+compression on behind a trailer    ``compress.mode_toggle_backpressure``
+last code on a beat boundary       ``compress.free_bits``, ``compress.long_backpressure``,
+                                   ``compress.short_views``, ``soak.compress.bins2`` and
+                                   ``soak.compress.default``
+31 bits free after the last code   ``compress.free_bits``, ``compress.with_pileup`` and
+                                   ``soak.compress.bins2``
+32 bits free after the last code   ``compress.free_bits``, ``compress.register_reads`` and
+                                   ``compress.with_drift``
+k = 0                              ``compress.row_pixels_rewrite``, ``compress.short_views`` and
+                                   ``soak.compress.lanes16``
+k = 15                             ``compress.with_pileup``, ``soak.compress.bins2``,
+                                   ``soak.compress.bins6`` and ``soak.compress.lanes16``
 ================================== =============================================================
 
 The drift rows were read from the run folders of the short list on commit e27ee54, and the row
-of the first pixel's wait also from the coverage run of ``drift.first_pixel_wait`` alone.
+of the first pixel's wait also from the coverage run of ``drift.first_pixel_wait`` alone. The
+compression rows were read from the run folders of the short list on commit 988f2e5.
 
 Exclusions
 ----------
@@ -436,6 +499,11 @@ The lines and branches still missed by ``make coverage`` are listed in ``uncover
 * top level: the body of ``select_of`` (six lines), a function that only the table ownership
   assertions call. The coverage build counts none of its lines, although the runs make table
   writes on which those assertions call it.
+* top level: the else branch of the compressor checker's beat queue (one branch), taken only by
+  a plain beat or trailer that leaves with no expected beat queued, which only a fault gives.
+* compressor: the limit of k at 15 in ``rice_k`` (one branch). The running sum has 20 bits, so
+  A >> 4 has at most 16 and its leading one is never above bit 15. We keep the limit because the
+  specification states it.
 
 No line or branch of the rate corrector or the loader is missed. The lines of the rate corrector
 that no run reaches are those of its schedule functions, which are excluded.
