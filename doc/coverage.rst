@@ -53,7 +53,8 @@ Results
 The figures below were measured on commit 988f2e5 by ``make -j8 coverage`` over the short list
 of 73 runs, the 23 runs of compression included, in 584 s on eight cores shared with other jobs.
 ``soak.compress.default`` failed in that measurement, because the soak drew no view with
-ROW_PIXELS above ROW_MAX and a row mode on, which it requires of itself. The report therefore
+ROW_PIXELS above ROW_MAX and a row mode on, which it requires of itself, and
+``make run-soak.compress.default`` fails in the same way on the simulator. The report therefore
 ended with a failure, but the run wrote its coverage file and is counted.
 
 Before compression, on commit 1c46f21, the short list of 50 runs gave 3,095 of 3,103 lines, 1,445
