@@ -1,0 +1,49 @@
+[tasks]
+order_m1 pdr
+order_m2 pdr
+stream_m1 induction
+stream_m2 induction
+rice_m1 induction
+rice_m2 induction
+progress_m1 pdr
+progress_m2 pdr
+stall_m1 pdr
+stall_m2 pdr
+cover_m1 cover
+cover_m2 cover
+
+[options]
+pdr: mode prove
+induction: mode prove
+induction: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+pdr: abc pdr
+induction: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+order_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0001 --top pmd_compress_formal
+order_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0001 --top pmd_compress_formal
+stream_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0011 --top pmd_compress_formal
+stream_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0011 --top pmd_compress_formal
+rice_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0111 --top pmd_compress_formal
+rice_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0111 --top pmd_compress_formal
+progress_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
+progress_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
+stall_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 --top pmd_compress_formal
+stall_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 --top pmd_compress_formal
+cover_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0000 --top pmd_compress_formal
+cover_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0000 --top pmd_compress_formal
+prep -top pmd_compress_formal
+# The order tasks prove the assertions of pmd_compress at the same size and under the same
+# environment, so the induction tasks take them as assumptions.
+induction: chformal -assert2assume pmd_compress_formal/u_compress.a_*
+
+[files]
+rtl/pmd_pkg.sv
+rtl/pmd_compress.sv
+formal/compress/pmd_compress_env.svh
+formal/compress/pmd_compress_formal.sv
