@@ -11,6 +11,8 @@ stall_m1 pdr
 stall_m2 pdr
 cover_m1 cover
 cover_m2 cover
+cover_ready_m1 cover
+cover_ready_m2 cover
 
 [options]
 pdr: mode prove
@@ -37,6 +39,8 @@ stall_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg
 stall_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 --top pmd_compress_formal
 cover_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0000 --top pmd_compress_formal
 cover_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0000 --top pmd_compress_formal
+cover_ready_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
+cover_ready_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
 prep -top pmd_compress_formal
 # The order tasks prove the assertions of pmd_compress at the same size and under the same
 # environment, so the induction tasks take them as assumptions.

@@ -125,6 +125,8 @@ module pmd_compress_formal
         if (data_pending) begin
           assert (!out_last && view_open_q && view_compressed_q);
         end
+        assert (!u_compress.load_packer ||
+                (!u_compress.view_start_q && u_compress.view_compressed_q));
 
         // pixels counted at the input handshake
         if (pixel_taken && !view_compressed) begin
@@ -509,6 +511,16 @@ module pmd_compress_formal
     end
   end
 
+  logic [CODE_W-1:0]        s2_expected_code_q;
+  logic [CODE_LENGTH_W-1:0] s2_expected_length_q;
+
+  always_ff @(posedge clk_i) begin
+    if (u_compress.advance) begin
+      s2_expected_code_q   <= expected_code;
+      s2_expected_length_q <= expected_length;
+    end
+  end
+
   // Sums as the RTL holds them: with the update of a material code in S2 applied.
   coded_pixel_t                         s0_pixel;
   logic [BITS_W-1:0]                    passed;  // codes of the view past S1
@@ -602,9 +614,12 @@ module pmd_compress_formal
           assert (s1_value == OUT_W'(s1_pixel.flags));
         end
 
-        // each code is the spec's code of its value
+        // each code is the spec's code of its value, and enters the packer unchanged
         if (u_compress.s1_valid_q && u_compress.advance) begin
           assert (u_compress.code == expected_code && u_compress.code_length == expected_length);
+        end
+        if (u_compress.s2_valid_q) begin
+          assert (code == s2_expected_code_q && code_length == s2_expected_length_q);
         end
 
         // helpers: the queue holds the pixels of the codes in S0, S1 and S2
@@ -707,20 +722,28 @@ module pmd_compress_formal
   end
 
   // REACHED CASES
-  always_comb begin
-    if (checking) begin
-      cover (compressed_trailer_taken && view_pixels_q > 1 && code_bits_q % BITS_W'(W) != '0 &&
-             code_bits_q % BITS_W'(W) <= BITS_W'(FIELD_LSB));
-      cover (compressed_trailer_taken && code_bits_q % BITS_W'(W) > BITS_W'(FIELD_LSB));
-      cover (compressed_trailer_taken && view_pixels_q > 1 && first_row_q == 1);
-      cover (trailer_taken && !view_compressed && plain_pending_q);
-      cover (plain_taken && !view_open_q && trailer_pending_q);
-      cover (coded_taken && !view_open_q && trailer_pending_q);
-      cover (code_in && code_length == CODE_LENGTH_W'(CODE_W) && !head.view_first);
-      cover (watch_leaves && watch_place_q >= BITS_W'(W));
-      cover (pixel_taken && int'(in_wait_q) == MATERIALS && m_axis_tready_i);
-      cover (pixel_taken && int'(in_wait_q) == MATERIALS + 1 && m_axis_tready_i);
-      cover (u_compress.s2_valid_q && !code_in);
+  if (READY_ALWAYS) begin : g_reached_ready
+    always_comb begin
+      if (checking) begin
+        cover (pixel_taken && int'(in_wait_q) == MATERIALS);
+      end
+    end
+  end else begin : g_reached
+    always_comb begin
+      if (checking) begin
+        cover (compressed_trailer_taken && view_pixels_q > 1 && code_bits_q % BITS_W'(W) != '0 &&
+               code_bits_q % BITS_W'(W) <= BITS_W'(FIELD_LSB));
+        cover (compressed_trailer_taken && code_bits_q % BITS_W'(W) > BITS_W'(FIELD_LSB));
+        cover (compressed_trailer_taken && code_bits_q % BITS_W'(W) == '0);
+        cover (compressed_trailer_taken && view_pixels_q > 1 && first_row_q == 1);
+        cover (trailer_taken && !view_compressed && plain_pending_q);
+        cover (plain_taken && !view_open_q && trailer_pending_q);
+        cover (coded_taken && !view_open_q && trailer_pending_q);
+        cover (code_in && code_length == CODE_LENGTH_W'(CODE_W) && !head.view_first);
+        cover (watch_leaves && watch_place_q >= BITS_W'(W));
+        cover (pixel_taken && int'(in_wait_q) == MATERIALS + 1);
+        cover (u_compress.s2_valid_q && !code_in);
+      end
     end
   end
 
