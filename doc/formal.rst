@@ -640,6 +640,185 @@ The drift proofs have these limits:
   copies, with the drift mode free in every cycle, but no update or clear. The tasks with
   updates and clears run in ``make formal-long``, because each takes over 90 CPU seconds.
 
+Sinogram compression
+--------------------
+
+The compressor is proved against a harness that sees only its ports and a few of its registers,
+``formal/compress/pmd_compress_formal.sv``. The harness follows every view from the handshake of
+its first beat, which latches the view's mode, to the handshake of its trailer. It keeps the plain
+beat or compressed trailer that the output register must hold, the code bits and data beats of
+the open compressed view, one bit of one code chosen freely as the code enters the packer, and a
+reference coder that predicts, maps and codes every compressed pixel from the input beats alone,
+with a sum A for each material. Each task selects its checks with the ``CHECKS`` parameter.
+
+Unlike the other harnesses, this one reads the RTL with ``SYNTHESIS`` undefined
+(``read_slang -U SYNTHESIS``), so the 16 assertions of ``pmd_compress``, each a single
+expression, are part of every proof. The ``order`` tasks prove them with the order checks under
+pdr. The ``stream`` and ``rice`` tasks take them as assumptions
+(``chformal -assert2assume``) and close by k-induction with helper invariants of their own, which
+are proved with the properties. They therefore hold only while the ``order`` tasks pass on the
+same text.
+
+All jobs are in ``formal/compress/compress.sby`` and run in CI, because each finished within a
+minute, so none is in ``formal/compress/long``. The times are the process seconds of each task in
+one ``make -j4`` run of the 16 jobs on commit 8094fc6, on the shared machine with other jobs beside
+it. The run took 230 s of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Properties
+     - Size
+     - Engine, depth
+     - CPU (s)
+   * - ``compress.order_m1``, ``compress.order_m2``
+     - The view's mode is that of its epoch at its first beat, as the RTL latches it. Every beat
+       of a view without compression and every compressed trailer is offered from the edge after
+       its input handshake, unchanged and held until its own handshake, and none is overwritten,
+       so they leave once and in order. A compressed trailer leaves with summary bit 7 set. Every
+       other beat is a data beat of the open compressed view with TLAST low. ``pixels_sent_o`` is
+       1 at the handshake of a plain pixel beat, the harness's pixel count of the view at that of
+       a compressed trailer and 0 otherwise. The 16 assertions of ``pmd_compress`` hold.
+     - MATERIALS 1 and 2, PIXELS_MAX 8, TDATA 56 bits
+     - abc pdr, unbounded
+     - 22 and 50
+   * - ``compress.stream_m1``, ``compress.stream_m2``
+     - The packer's fill stays below W + 24. A bit of a code that enters the packer at stream
+       position s (the lengths of the view's earlier codes plus its index in the code) leaves at
+       TDATA bit s mod W of the view's data beat floor(s / W), before the view's trailer. A view
+       of B code bits has exactly ceil((B + 32) / W) data beats. The last one carries
+       {first row length, pixel count} in TDATA[W-1:W-32], both counted by the harness from the
+       input beats and row ends, and every bit between the last code and the field is 0.
+       COMPRESS_VIEW and COMPRESS_LENGTH hold the view number and B of the latest compressed
+       trailer from the edge of its handshake. The order checks above hold too.
+     - as ``order``
+     - smtbmc (bitwuzla), induction depth 4, unbounded
+     - 5 and 6
+   * - ``compress.rice_m1``, ``compress.rice_m2``
+     - Each material code carries the u of its material that the harness computes from the input
+       beats (p = 0 at the view's first pixel, x of the first pixel of the row before at a row
+       start, x of the pixel before otherwise). The RTL's A of that code equals the harness's
+       (256 at the view's first pixel, A + u - (A >> 4) after each code of the material), and k
+       is the leading one of A >> 4, or 0 when there is none, limited to 15. The flags code
+       carries flag bits 0 to 6. Every code and length is the specification's code of its value
+       (q ones, a zero and k low bits, an escape of 8 ones and u from q = 8, a flags code of 1 or
+       8 bits) and enters the packer unchanged. The stream and order checks above hold too.
+     - as ``order``
+     - smtbmc (bitwuzla), induction depth 4, unbounded
+     - 18 and 42
+   * - ``compress.progress_m1``, ``compress.progress_m2``
+     - with TREADY high in every cycle, a code in S2 enters the packer at the end of its first
+       cycle there (N = 1), and a pixel beat is taken at the latest in the MATERIALS + 1st cycle
+       in which it is offered
+     - as ``order``
+     - abc pdr, unbounded
+     - 14 and 36
+   * - ``compress.stall_m1``, ``compress.stall_m2``
+     - with TREADY free, a code in S2 enters the packer in every cycle in which TREADY is high,
+       and a pixel beat is taken at the latest in the MATERIALS + 2nd cycle with TREADY high in
+       which it is offered
+     - as ``order``
+     - abc pdr, unbounded
+     - 19 and 41
+   * - ``compress.cover_m1``, ``compress.cover_m2``
+     - a view field in the beat of the last code, one in its own beat after more than W - 32 code
+       bits and one after codes that end on a beat boundary, a first row of one pixel, a plain
+       trailer right after a plain pixel, a plain view and a compressed view each starting while
+       a compressed trailer waits, an escape after a view's first pixel, a watched bit that leaves
+       in the second data beat or later, a code held in S2 during a stall and a pixel that waits
+       MATERIALS + 1 cycles with TREADY high (steps 2 to 11 at MATERIALS 1 and 2 to 13 at MATERIALS 2)
+     - as ``order``
+     - smtbmc cover (yices), depth 30
+     - 2 and 2
+   * - ``compress.cover_ready_m1``, ``compress.cover_ready_m2``
+     - with TREADY high in every cycle, a pixel that waits MATERIALS cycles (steps 3 and 4)
+     - as ``order``
+     - smtbmc cover (yices), depth 30
+     - 0 and 0
+
+The bounds of ``progress`` and ``stall`` are exact, because the cover tasks reach them. No code
+waits in S2 in a cycle with TREADY high: the codes of a view are held out of the packer while
+the compressed trailer before it waits, but S0 and S1 are held with them, so no code of the new
+view reaches S2 before that trailer has left.
+
+The ``stream`` and ``rice`` tasks close by induction because their helpers tie the harness to the
+coder. The code bits entered equal the stream bits sent, on the output and in the packer. The
+watched bit sits in the packer or the output register at its place. The codes still in S0, S1 and
+S2 are those of the pixels in the reference coder's queue, and their positions give the type of
+each code. The pixel in S0 is the last one queued, with its remaining materials and both
+predictors rotated as the RTL rotates them. The sums rotate so that index 0 is the next material
+into S2. The trailer of a view that has its field loaded is held at the input. While a compressed
+trailer waits, no code of the next view has entered. Without the assumed RTL assertions,
+induction fails on ``a_rice_sum`` and ``a_rice_k``, whose model the harness does not tie.
+
+The environment of the compressor is written once, in ``formal/compress/pmd_compress_env.svh``,
+and every task takes it:
+
+* Reset is held only in the first cycle.
+* An offered beat is held with its data, TLAST, row end and epoch until its handshake.
+* Every view has 1 to PIXELS_MAX pixel beats before its trailer, so no trailer is the first beat
+  of a view.
+* Flag bit 7 of every pixel beat and summary bit 7 of every trailer are 0.
+* The COMPRESS bits of both epochs, the row end and epoch of every pixel beat and every data bit
+  are free, also the bits that the beat table sets to 0. The specification holds the mode of an
+  epoch while it has a view in flight and keeps the epoch of a view, so the harness allows more
+  than the packer can send.
+* TREADY is free, except in ``progress`` and ``cover_ready``, where it is high in every cycle.
+
+Each property has a simulation twin, either an assertion of ``pmd_compress`` or a check of the
+unit test ``dv/unit/compress/test_compress.py``, which compares every output beat,
+``pixels_sent_o``, the length registers, the view field and the decoded view with the reference
+model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Twin
+   * - plain beats and trailers unchanged, once and in order
+     - ``a_plain_unchanged``, ``a_compressed_trailer``, ``a_axis_hold``, ``a_one_output_source``
+   * - data beats only in an open compressed view
+     - None in the RTL. The unit test checks every beat against the model.
+   * - ``pixels_sent_o``
+     - the unit test
+   * - packer fill, codes and zero bits
+     - ``a_fill_bound``, ``a_packer_clean``, ``a_code_length``, ``a_code_clean``,
+       ``a_trailer_complete``, ``a_plain_alone``
+   * - place of every code bit, beat count, view field
+     - the unit test (beats, field, beat count and decoding)
+   * - A and k
+     - ``a_rice_sum``, ``a_rice_k`` (with the RTL's own u)
+   * - u, code and flags code from the input beats
+     - the unit test
+   * - length registers
+     - the unit test
+   * - progress bounds
+     - none
+   * - environment
+     - ``a_flag_seven_clear`` (compressed views only), ``a_trailer_summary_clear``,
+       ``a_pixel_count`` and ``a_quiet_in_reset``. The input hold and a view's first pixel have
+       none.
+
+The compression proofs have these limits:
+
+* They cover MATERIALS 1 and 2 at PIXELS_MAX 8 only, where TDATA is 56 bits. The default build
+  (MATERIALS 3, PIXELS_MAX 4096) and the builds with TDATA wider than 56 bits are not proved.
+* The ``stream`` and ``rice`` tasks assume the RTL's assertions, so they hold only together with
+  the ``order`` tasks. Their induction base case is 4 cycles deep. A fault that the base case
+  does not reach shows up as a failed induction, which fails the job but gives no trace from
+  reset.
+* The harness reads registers of the coder by name (the pipeline valid bits, S0 step, the
+  predictors, the sums, the packer and the length counter) and sizes B as the RTL does. A rename
+  stops it at elaboration.
+* The stream checks follow one bit at a time from the code register to its output beat, and the
+  code checks compare each code with the specification's code of the value that the harness
+  computes. That a whole view decodes to its plain beats follows from the two together and is
+  checked in simulation only.
+* A compressed trailer waits for the coder to drain and for the field beat. Its wait is not
+  bounded by a proof, and neither is a pixel's wait under TREADY stalls of any length.
+* Reset is held only in the first cycle, so a reset in the middle of a view is not covered.
+
 Harness assumptions
 -------------------
 
