@@ -96,9 +96,6 @@
   end
 
   // INPUT RULES
-  // A beat is held with its fields until its handshake. Every view has 1 to PIXELS_MAX pixel
-  // beats, flag bit 7 of a pixel and summary bit 7 of a trailer are clear. The modes of both
-  // epochs are free in every cycle.
   logic                  in_waiting_q;
   logic [OUT_DATA_W-1:0] in_data_q;
   logic                  in_last_q;
@@ -126,8 +123,12 @@
     end else begin
       assume (rst_ni);
       if (in_waiting_q) begin
-        assume (in_valid_i && in_data_i == in_data_q && in_last_i == in_last_q &&
-                in_row_end_i == in_row_end_q && in_epoch_i == in_epoch_q);
+        assume (in_valid_i && in_data_i == in_data_q && in_last_i == in_last_q);
+      end
+
+      // row end and epoch are valid on pixel beats only
+      if (in_waiting_q && !in_last_q) begin
+        assume (in_row_end_i == in_row_end_q && in_epoch_i == in_epoch_q);
       end
       if (in_valid_i && !view_open_q) begin
         assume (!in_last_i);
