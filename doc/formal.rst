@@ -661,8 +661,8 @@ same text.
 
 All jobs are in ``formal/compress/compress.sby`` and run in CI, because each finished within a
 minute, so none is in ``formal/compress/long``. The times are the process seconds of each task in
-one ``make -j4`` run of the 16 jobs on commit 8094fc6, on the shared machine with other jobs beside
-it. The run took 230 s of wall time.
+one ``make -j4`` run of the 16 jobs on commit ec7e60d, on the shared machine with other jobs beside
+it. The run took 190 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -682,7 +682,7 @@ it. The run took 230 s of wall time.
        a compressed trailer and 0 otherwise. The 16 assertions of ``pmd_compress`` hold.
      - MATERIALS 1 and 2, PIXELS_MAX 8, TDATA 56 bits
      - abc pdr, unbounded
-     - 22 and 50
+     - 21 and 39
    * - ``compress.stream_m1``, ``compress.stream_m2``
      - The packer's fill stays below W + 24. A bit of a code that enters the packer at stream
        position s (the lengths of the view's earlier codes plus its index in the code) leaves at
@@ -694,7 +694,7 @@ it. The run took 230 s of wall time.
        trailer from the edge of its handshake. The order checks above hold too.
      - as ``order``
      - smtbmc (bitwuzla), induction depth 4, unbounded
-     - 5 and 6
+     - 5 and 5
    * - ``compress.rice_m1``, ``compress.rice_m2``
      - Each material code carries the u of its material that the harness computes from the input
        beats (p = 0 at the view's first pixel, x of the first pixel of the row before at a row
@@ -706,21 +706,21 @@ it. The run took 230 s of wall time.
        8 bits) and enters the packer unchanged. The stream and order checks above hold too.
      - as ``order``
      - smtbmc (bitwuzla), induction depth 4, unbounded
-     - 18 and 42
+     - 17 and 30
    * - ``compress.progress_m1``, ``compress.progress_m2``
      - with TREADY high in every cycle, a code in S2 enters the packer at the end of its first
        cycle there (N = 1), and a pixel beat is taken at the latest in the MATERIALS + 1st cycle
        in which it is offered
      - as ``order``
      - abc pdr, unbounded
-     - 14 and 36
+     - 13 and 34
    * - ``compress.stall_m1``, ``compress.stall_m2``
      - with TREADY free, a code in S2 enters the packer in every cycle in which TREADY is high,
        and a pixel beat is taken at the latest in the MATERIALS + 2nd cycle with TREADY high in
        which it is offered
      - as ``order``
      - abc pdr, unbounded
-     - 19 and 41
+     - 15 and 41
    * - ``compress.cover_m1``, ``compress.cover_m2``
      - a view field in the beat of the last code, one in its own beat after more than W - 32 code
        bits and one after codes that end on a beat boundary, a first row of one pixel, a plain
@@ -730,7 +730,7 @@ it. The run took 230 s of wall time.
        MATERIALS + 1 cycles with TREADY high (steps 2 to 11 at MATERIALS 1 and 2 to 13 at MATERIALS 2)
      - as ``order``
      - smtbmc cover (yices), depth 30
-     - 2 and 2
+     - 2 and 3
    * - ``compress.cover_ready_m1``, ``compress.cover_ready_m2``
      - with TREADY high in every cycle, a pixel that waits MATERIALS cycles (steps 3 and 4)
      - as ``order``
@@ -756,14 +756,15 @@ The environment of the compressor is written once, in ``formal/compress/pmd_comp
 and every task takes it:
 
 * Reset is held only in the first cycle.
-* An offered beat is held with its data, TLAST, row end and epoch until its handshake.
+* An offered beat is held with its data and TLAST until its handshake, and a pixel beat also with
+  its row end and epoch.
 * Every view has 1 to PIXELS_MAX pixel beats before its trailer, so no trailer is the first beat
   of a view.
 * Flag bit 7 of every pixel beat and summary bit 7 of every trailer are 0.
-* The COMPRESS bits of both epochs, the row end and epoch of every pixel beat and every data bit
-  are free, also the bits that the beat table sets to 0. The specification holds the mode of an
-  epoch while it has a view in flight and keeps the epoch of a view, so the harness allows more
-  than the packer can send.
+* The COMPRESS bits of both epochs, the row end and epoch of every beat and every data bit are
+  free, also the bits that the beat table sets to 0. The specification holds the mode of an epoch
+  while it has a view in flight and keeps the epoch of a view, so the harness allows more than
+  the packer can send.
 * TREADY is free, except in ``progress`` and ``cover_ready``, where it is high in every cycle.
 
 Each property has a simulation twin, either an assertion of ``pmd_compress`` or a check of the
