@@ -1,8 +1,8 @@
 [tasks]
 order_m1 pdr
 order_m2 pdr
-stream_m1 induction
-stream_m2 induction
+stream_m1 induction assumed
+stream_m2 induction assumed
 rice_m1 induction
 rice_m2 induction
 progress_m1 pdr
@@ -42,9 +42,9 @@ cover_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg
 cover_ready_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
 cover_ready_m2: read_slang -U SYNTHESIS -D PMD_MATERIALS=2 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b1000 -G READY_ALWAYS=1 --top pmd_compress_formal
 prep -top pmd_compress_formal
-# The order tasks prove the assertions of pmd_compress at the same size and under the same
-# environment, so the induction tasks take them as assumptions.
-induction: chformal -assert2assume pmd_compress_formal/u_compress.a_*
+# The order and rice tasks prove the assertions of pmd_compress at the same size and under the
+# same environment, so the stream tasks take them as assumptions.
+assumed: chformal -assert2assume pmd_compress_formal/u_compress.a_*
 
 [files]
 rtl/pmd_pkg.sv

@@ -683,6 +683,14 @@ module pmd_compress_formal
             assert (u_compress.sum_q[i] == rtl_sum[rotation_material[i]]);
           end
         end
+
+        // helpers: the RTL's own model of A, kept by material
+        assert (32'(u_compress.model_material_q) == 32'(rotation_material[0]));
+        for (int unsigned m = 0; m < MATERIALS; m++) begin
+          if (view_open_q && view_compressed_q && material_coded[m]) begin
+            assert (u_compress.model_sum_q[m] == rtl_sum[m]);
+          end
+        end
       end
     end
   end
