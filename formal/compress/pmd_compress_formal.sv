@@ -1,4 +1,4 @@
-// Formal harness: beat order, packed stream, view field, Rice adaptation and progress of the compressor.
+// Formal harness: order, packed stream, view field, Rice codes and progress of the compressor.
 module pmd_compress_formal
   import pmd_pkg::*;
 #(
@@ -30,9 +30,10 @@ module pmd_compress_formal
   localparam int unsigned FIELD_LSB = W - VIEW_FIELD_W;
   localparam int unsigned HALF_W = VIEW_FIELD_W / 2;
   localparam int unsigned PIXEL_BITS_MAX = CODE_W * MATERIALS + FLAG_W;
-  localparam int unsigned BITS_W = $clog2(CFG.PIXELS_MAX * (MATERIALS + 1) * CODE_W + VIEW_FIELD_W + 1);
+  localparam int unsigned BITS_W =
+      $clog2(CFG.PIXELS_MAX * (MATERIALS + 1) * CODE_W + VIEW_FIELD_W + 1);
   localparam int unsigned BEAT_W = BITS_W;
-  localparam int unsigned LENGTH_W = $clog2(CFG.PIXELS_MAX * PIXEL_BITS_MAX + 1);  // as the RTL sizes B
+  localparam int unsigned LENGTH_W = $clog2(CFG.PIXELS_MAX * PIXEL_BITS_MAX + 1);  // B in the RTL
   localparam int unsigned CURSOR_W = $clog2(MATERIALS + 1);
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE);
@@ -303,8 +304,10 @@ module pmd_compress_formal
           assert (view_open_q && view_compressed_q && in_waiting_q && in_last_q);
           assert (!u_compress.s0_valid_q && !u_compress.s1_valid_q && !u_compress.s2_valid_q);
           assert (u_compress.fill_q == '0 && !plain_pending_q && !trailer_pending_q);
-          assert (code_bits_q + BITS_W'(VIEW_FIELD_W) <= beats_base + (data_pending ? BITS_W'(W) : '0));
-          assert (code_bits_q + BITS_W'(VIEW_FIELD_W + W) > beats_base + (data_pending ? BITS_W'(W) : '0));
+          assert (code_bits_q + BITS_W'(VIEW_FIELD_W) <=
+                  beats_base + (data_pending ? BITS_W'(W) : '0));
+          assert (code_bits_q + BITS_W'(VIEW_FIELD_W + W) >
+                  beats_base + (data_pending ? BITS_W'(W) : '0));
         end
         // helpers: a data beat on the output has zeros above its codes, and the field beat
         // leaves with the trailer's handshake
@@ -379,7 +382,7 @@ module pmd_compress_formal
 
   // REFERENCE CODER
   // Each compressed pixel is predicted, mapped and coded from the input beats alone, with a sum A
-  // per material, and its codes are compared with the code register as they enter the packer.
+  // per material, and each code is compared with it on its way from S1 to the packer.
   typedef struct packed {
     logic [MATERIALS-1:0][OUT_W-1:0] value;  // x of each material
     logic [MATERIALS-1:0][OUT_W-1:0] previous;  // x of the pixel before
@@ -459,7 +462,7 @@ module pmd_compress_formal
     head_done = int'(cursor_q) == MATERIALS;
   end
 
-  // The spec's code of the value in S1, with the k that the RTL applies.
+  // Rice, escape or flags code of the value in S1, with the k that the RTL applies.
   always_comb begin
     logic [OUT_W-1:0] quotient;
     s1_value = u_compress.s1_value_q;
@@ -614,7 +617,7 @@ module pmd_compress_formal
           assert (s1_value == OUT_W'(s1_pixel.flags));
         end
 
-        // each code is the spec's code of its value, and enters the packer unchanged
+        // each code is the Rice or flags code of its value, and enters the packer unchanged
         if (u_compress.s1_valid_q && u_compress.advance) begin
           assert (u_compress.code == expected_code && u_compress.code_length == expected_length);
         end
