@@ -9,22 +9,22 @@ progress_m1 pdr
 progress_m2 pdr
 stall_m1 pdr
 stall_m2 pdr
-cover_m1 cover
-cover_m2 cover
-cover_ready_m1 cover
-cover_ready_m2 cover
+cover_m1 reached
+cover_m2 reached
+cover_ready_m1 reached
+cover_ready_m2 reached
 
 [options]
 pdr: mode prove
 induction: mode prove
 induction: depth 4
-cover: mode cover
-cover: depth 30
+reached: mode cover
+reached: depth 30
 
 [engines]
 pdr: abc pdr
 induction: smtbmc bitwuzla
-cover: smtbmc yices
+reached: smtbmc yices
 
 [script]
 order_m1: read_slang -U SYNTHESIS -D PMD_MATERIALS=1 -D PMD_PIXELS_MAX=8 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0001 --top pmd_compress_formal

@@ -4,20 +4,20 @@ stream induction assumed
 rice induction
 progress pdr
 stall pdr
-cover cover
-cover_ready cover
+cover reached
+cover_ready reached
 
 [options]
 pdr: mode prove
 induction: mode prove
 induction: depth 4
-cover: mode cover
-cover: depth 30
+reached: mode cover
+reached: depth 30
 
 [engines]
 pdr: abc pdr
 induction: smtbmc bitwuzla
-cover: smtbmc yices
+reached: smtbmc yices
 
 [script]
 order: read_slang -U SYNTHESIS -D PMD_MATERIALS=3 -D PMD_PIXELS_MAX=64 pmd_pkg.sv pmd_compress.sv pmd_compress_formal.sv -G CHECKS=4'b0001 --top pmd_compress_formal
