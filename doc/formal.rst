@@ -654,15 +654,18 @@ with a sum A for each material. Each task selects its checks with the ``CHECKS``
 Unlike the other harnesses, this one reads the RTL with ``SYNTHESIS`` undefined
 (``read_slang -U SYNTHESIS``), so the 16 assertions of ``pmd_compress``, each a single
 expression, are part of every proof. The ``order`` tasks prove them with the order checks under
-pdr. The ``stream`` and ``rice`` tasks take them as assumptions
-(``chformal -assert2assume``) and close by k-induction with helper invariants of their own, which
-are proved with the properties. They therefore hold only while the ``order`` tasks pass on the
-same text.
+pdr, and the ``rice`` tasks prove them again by k-induction with the order, stream and Rice checks
+and helper invariants of the harness, which are proved with the properties. The ``stream`` tasks
+take them as assumptions (``chformal -assert2assume``) and close by k-induction with the stream
+helpers alone, so they hold only while the ``order`` or ``rice`` tasks pass on the same text.
 
-All jobs are in ``formal/compress/compress.sby`` and run in CI, because each finished within a
-minute, so none is in ``formal/compress/long``. The times are the process seconds of each task in
-one ``make -j4`` run of the 16 jobs on commit ec7e60d, on the shared machine with other jobs beside
-it. The run took 190 s of wall time.
+The jobs of ``formal/compress/compress.sby`` run in CI at MATERIALS 1 and 2, and each took under a
+minute. The same tasks at MATERIALS 3, the default, run in ``make formal-long`` from
+``formal/compress/long/compress_m3.sby``. Their ``order``, ``progress`` and ``stall`` tasks took
+129 to 194 CPU seconds each in the runs made of them, near the limit of a CI job, and the seven add
+about 600 CPU seconds. The times are the process seconds of each task in one ``make -j4`` run of
+the 16 CI jobs and then one of the 7 long jobs, on commit 1180d95, on the shared machine with other
+jobs beside it. The CI jobs took 71 s of wall time and the long jobs 175 s.
 
 .. list-table::
    :header-rows: 1
@@ -682,7 +685,7 @@ it. The run took 190 s of wall time.
        a compressed trailer and 0 otherwise. The 16 assertions of ``pmd_compress`` hold.
      - MATERIALS 1 and 2, PIXELS_MAX 8, TDATA 56 bits
      - abc pdr, unbounded
-     - 21 and 39
+     - 14 and 29
    * - ``compress.stream_m1``, ``compress.stream_m2``
      - The packer's fill stays below W + 24. A bit of a code that enters the packer at stream
        position s (the lengths of the view's earlier codes plus its index in the code) leaves at
@@ -694,7 +697,7 @@ it. The run took 190 s of wall time.
        trailer from the edge of its handshake. The order checks above hold too.
      - as ``order``
      - smtbmc (bitwuzla), induction depth 4, unbounded
-     - 5 and 5
+     - 4 and 4
    * - ``compress.rice_m1``, ``compress.rice_m2``
      - Each material code carries the u of its material that the harness computes from the input
        beats (p = 0 at the view's first pixel, x of the first pixel of the row before at a row
@@ -706,39 +709,46 @@ it. The run took 190 s of wall time.
        8 bits) and enters the packer unchanged. The stream and order checks above hold too.
      - as ``order``
      - smtbmc (bitwuzla), induction depth 4, unbounded
-     - 17 and 30
+     - 18 and 43
    * - ``compress.progress_m1``, ``compress.progress_m2``
      - with TREADY high in every cycle, a code in S2 enters the packer at the end of its first
        cycle there (N = 1), and a pixel beat is taken at the latest in the MATERIALS + 1st cycle
        in which it is offered
      - as ``order``
      - abc pdr, unbounded
-     - 13 and 34
+     - 8 and 27
    * - ``compress.stall_m1``, ``compress.stall_m2``
      - with TREADY free, a code in S2 enters the packer in every cycle in which TREADY is high,
        and a pixel beat is taken at the latest in the MATERIALS + 2nd cycle with TREADY high in
        which it is offered
      - as ``order``
      - abc pdr, unbounded
-     - 15 and 41
+     - 14 and 35
    * - ``compress.cover_m1``, ``compress.cover_m2``
      - a view field in the beat of the last code, one in its own beat after more than W - 32 code
        bits and one after codes that end on a beat boundary, a first row of one pixel, a plain
        trailer right after a plain pixel, a plain view and a compressed view each starting while
        a compressed trailer waits, an escape after a view's first pixel, a watched bit that leaves
        in the second data beat or later, a code held in S2 during a stall and a pixel that waits
-       MATERIALS + 1 cycles with TREADY high (steps 2 to 11 at MATERIALS 1 and 2 to 13 at MATERIALS 2)
+       MATERIALS + 1 cycles with TREADY high (steps 2 to 11 at MATERIALS 1 and 2 to 13 at
+       MATERIALS 2)
      - as ``order``
      - smtbmc cover (yices), depth 30
-     - 2 and 3
+     - 2 and 2
    * - ``compress.cover_ready_m1``, ``compress.cover_ready_m2``
      - with TREADY high in every cycle, a pixel that waits MATERIALS cycles (steps 3 and 4)
      - as ``order``
      - smtbmc cover (yices), depth 30
      - 0 and 0
+   * - ``compress_m3`` (order, stream, rice, progress, stall, cover, cover_ready), in
+       ``formal/compress/long`` and outside CI
+     - as the tasks above, with the cover steps 2 to 15 and 5
+     - MATERIALS 3, PIXELS_MAX 64, TDATA 56 bits
+     - as the tasks above
+     - 156, 11, 106, 147, 163, 3 and 0
 
-The bounds of ``progress`` and ``stall`` are exact, because the cover tasks reach them. No code
-waits in S2 in a cycle with TREADY high: the codes of a view are held out of the packer while
+The pixel bounds of ``progress`` and ``stall`` are exact, because the cover tasks reach them. No
+code waits in S2 in a cycle with TREADY high. The codes of a view are held out of the packer while
 the compressed trailer before it waits, but S0 and S1 are held with them, so no code of the new
 view reaches S2 before that trailer has left.
 
@@ -748,9 +758,10 @@ watched bit sits in the packer or the output register at its place. The codes st
 S2 are those of the pixels in the reference coder's queue, and their positions give the type of
 each code. The pixel in S0 is the last one queued, with its remaining materials and both
 predictors rotated as the RTL rotates them. The sums rotate so that index 0 is the next material
-into S2. The trailer of a view that has its field loaded is held at the input. While a compressed
-trailer waits, no code of the next view has entered. Without the assumed RTL assertions,
-induction fails on ``a_rice_sum`` and ``a_rice_k``, whose model the harness does not tie.
+into S2, and the RTL's own model of A holds the same sums by material. The trailer of a view that
+has its field loaded is held at the input. While a compressed trailer waits, no code of the next
+view has entered. The ``stream`` tasks lack the Rice helpers, so their induction fails on
+``a_rice_sum`` without the assumed RTL assertions.
 
 The environment of the compressor is written once, in ``formal/compress/pmd_compress_env.svh``,
 and every task takes it:
@@ -767,10 +778,10 @@ and every task takes it:
   the packer can send.
 * TREADY is free, except in ``progress`` and ``cover_ready``, where it is high in every cycle.
 
-Each property has a simulation twin, either an assertion of ``pmd_compress`` or a check of the
-unit test ``dv/unit/compress/test_compress.py``, which compares every output beat,
+Most properties have a simulation twin, either an assertion of ``pmd_compress`` or a check of
+the unit test ``dv/unit/compress/test_compress.py``, which compares every output beat,
 ``pixels_sent_o``, the length registers, the view field and the decoded view with the reference
-model:
+model.
 
 .. list-table::
    :header-rows: 1
@@ -782,36 +793,37 @@ model:
    * - data beats only in an open compressed view
      - None in the RTL. The unit test checks every beat against the model.
    * - ``pixels_sent_o``
-     - the unit test
+     - The unit test.
    * - packer fill, codes and zero bits
      - ``a_fill_bound``, ``a_packer_clean``, ``a_code_length``, ``a_code_clean``,
        ``a_trailer_complete``, ``a_plain_alone``
    * - place of every code bit, beat count, view field
-     - the unit test (beats, field, beat count and decoding)
+     - The unit test (beats, field, beat count and decoding).
    * - A and k
      - ``a_rice_sum``, ``a_rice_k`` (with the RTL's own u)
    * - u, code and flags code from the input beats
-     - the unit test
+     - The unit test.
    * - length registers
-     - the unit test
+     - The unit test.
    * - progress bounds
-     - none
+     - None.
    * - environment
      - ``a_flag_seven_clear`` (compressed views only), ``a_trailer_summary_clear``,
-       ``a_pixel_count`` and ``a_quiet_in_reset``. The input hold and a view's first pixel have
-       none.
+       ``a_pixel_count`` and ``a_quiet_in_reset``. The input hold and the rule that a view starts
+       with a pixel beat have none.
 
 The compression proofs have these limits:
 
-* They cover MATERIALS 1 and 2 at PIXELS_MAX 8 only, where TDATA is 56 bits. The default build
-  (MATERIALS 3, PIXELS_MAX 4096) and the builds with TDATA wider than 56 bits are not proved.
-* The ``stream`` and ``rice`` tasks assume the RTL's assertions, so they hold only together with
-  the ``order`` tasks. Their induction base case is 4 cycles deep. A fault that the base case
-  does not reach shows up as a failed induction, which fails the job but gives no trace from
-  reset.
+* They cover MATERIALS 1 and 2 at PIXELS_MAX 8 in CI, and MATERIALS 3 at PIXELS_MAX 64 in
+  ``make formal-long``, all with TDATA 56 bits. PIXELS_MAX 4096 of the default build and the
+  builds with TDATA wider than 56 bits (MATERIALS 4 and more) are not proved.
+* The ``stream`` tasks assume the RTL's assertions, so they hold only together with the ``order``
+  or ``rice`` tasks. The induction base case is 4 cycles deep. A fault that the base case does
+  not reach shows up as a failed induction, which fails the job but gives no trace from reset.
 * The harness reads registers of the coder by name (the pipeline valid bits, S0 step, the
-  predictors, the sums, the packer and the length counter) and sizes B as the RTL does. A rename
-  stops it at elaboration.
+  predictors, the sums, the packer, the length counter and the RTL's own model of A) and sizes B
+  as the RTL does. A rename stops it at elaboration, and it cannot run with ``SYNTHESIS``
+  defined.
 * The stream checks follow one bit at a time from the code register to its output beat, and the
   code checks compare each code with the specification's code of the value that the harness
   computes. That a whole view decodes to its plain beats follows from the two together and is
