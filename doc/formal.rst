@@ -662,8 +662,8 @@ helpers alone, so they hold only while the ``order`` or ``rice`` tasks pass on t
 The jobs of ``formal/compress/compress.sby`` run in CI at MATERIALS 1 and 2, and each took under a
 minute. The same tasks at MATERIALS 3, the default, run in ``make formal-long`` from
 ``formal/compress/long/compress_m3.sby``. Their ``order``, ``progress`` and ``stall`` tasks took
-129 to 194 CPU seconds each in the runs made of them, near the limit of a CI job, and the seven add
-about 600 CPU seconds. The times are the process seconds of each task in one ``make -j4`` run of
+129 to 194 CPU seconds in three runs each, near the limit of a CI job, and the seven add about
+600 CPU seconds. The times are the process seconds of each task in one ``make -j4`` run of
 the 16 CI jobs and then one of the 7 long jobs, on commit 1180d95, on the shared machine with other
 jobs beside it. The CI jobs took 71 s of wall time and the long jobs 175 s.
 
