@@ -664,7 +664,7 @@ minute. The same tasks at MATERIALS 3, the default, run in ``make formal-long`` 
 ``formal/compress/long/compress_m3.sby``. Their ``order``, ``progress`` and ``stall`` tasks took
 129 to 194 CPU seconds in three runs each, near the limit of a CI job, and the seven add about
 600 CPU seconds. The times are the process seconds of each task in one ``make -j4`` run of
-the 16 CI jobs and then one of the 7 long jobs, on commit 1180d95, on the shared machine with other
+the 14 CI jobs and then one of the 7 long jobs, on commit 1180d95, on the shared machine with other
 jobs beside it. The CI jobs took 71 s of wall time and the long jobs 175 s.
 
 .. list-table::
