@@ -592,6 +592,55 @@ module pmd_compress
   a_rice_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !sum_rotate || (model_scaled == '0 ? k == '0 : (model_scaled >> k) == RICE_SUM_W'(1)));
+
+  // PROGRESS AND INPUT RULES
+  logic [      STEP_W:0] pixel_wait_q;  // cycles with the output ready that the offered beat waited
+  logic                  in_held_q;  // the beat at the input was offered and not taken
+  logic [OUT_DATA_W-1:0] in_held_data_q;
+  logic                  in_held_last_q;
+  logic                  in_held_row_end_q;
+  logic                  in_held_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pixel_wait_q <= '0;
+      in_held_q    <= 1'b0;
+    end else begin
+      in_held_q <= in_valid_i && !in_ready_o;
+      if (!in_valid_i || in_ready_o) begin
+        pixel_wait_q <= '0;
+      end else if (m_axis_tready_i && int'(pixel_wait_q) <= MATERIALS + 1) begin
+        pixel_wait_q <= pixel_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_held_data_q    <= in_data_i;
+    in_held_last_q    <= in_last_i;
+    in_held_row_end_q <= in_row_end_i;
+    in_held_epoch_q   <= in_epoch_i;
+  end
+
+  a_data_in_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !load_packer || (!view_start_q && view_compressed_q));
+
+  a_code_enters :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s2_valid_q && m_axis_tready_i && !code_in));
+
+  a_pixel_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !in_valid_i || in_last_i || int'(pixel_wait_q) <= MATERIALS + 1);
+
+  a_input_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !in_held_q || (in_valid_i && in_data_i == in_held_data_q && in_last_i == in_held_last_q
+      && (in_last_i || (in_row_end_i == in_held_row_end_q && in_epoch_i == in_held_epoch_q))));
+
+  a_view_has_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_valid_i && in_last_i && view_start_q));
 `endif
 
 endmodule
