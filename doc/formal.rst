@@ -4,8 +4,8 @@ Formal proofs
 We prove with SymbiYosys the properties that simulation finds hardest to reach: the conflict-free
 rotation, in-order delivery, nothing lost or duplicated, exclusive ownership of the calibration
 tables and progress within a bound. ``make formal`` runs every ``formal/*/*.sby`` file and fails
-on any proof that fails or does not finish. Each harness reads the RTL with ``SYNTHESIS``
-defined, so the concurrent assertions at the end of each module are left out, and states the
+on any proof that fails or does not finish. Each harness but that of the compressor reads the
+RTL with ``SYNTHESIS`` defined, so the concurrent assertions at the end of each module are left out, and states the
 same rules as immediate assertions, because Yosys proves nothing else. Every property of the
 pixel path and the loader is also written as a concurrent assertion at the end of the module it
 speaks of, so every simulation checks it too.
@@ -652,10 +652,12 @@ reference coder that predicts, maps and codes every compressed pixel from the in
 with a sum A for each material. Each task selects its checks with the ``CHECKS`` parameter.
 
 Unlike the other harnesses, this one reads the RTL with ``SYNTHESIS`` undefined
-(``read_slang -U SYNTHESIS``), so the 16 assertions of ``pmd_compress``, each a single
+(``read_slang -U SYNTHESIS``), so the 21 assertions of ``pmd_compress``, each a single
 expression, are part of every proof. The ``order`` tasks prove them with the order checks under
 pdr, and the ``rice`` tasks prove them again by k-induction with the order, stream and Rice checks
-and helper invariants of the harness, which are proved with the properties. The ``stream`` tasks
+and helper invariants of the harness, which are proved with the properties, except
+``a_pixel_wait``. Its wait counter is not bounded by those helpers, so the ``rice`` tasks take it
+as an assumption, and the ``order`` and ``stall`` tasks prove it by pdr. The ``stream`` tasks
 take them as assumptions (``chformal -assert2assume``) and close by k-induction with the stream
 helpers alone, so they hold only while the ``order`` or ``rice`` tasks pass on the same text.
 
@@ -682,7 +684,7 @@ jobs beside it. The CI jobs took 71 s of wall time and the long jobs 175 s.
        so they leave once and in order. A compressed trailer leaves with summary bit 7 set. Every
        other beat is a data beat of the open compressed view with TLAST low. ``pixels_sent_o`` is
        1 at the handshake of a plain pixel beat, the harness's pixel count of the view at that of
-       a compressed trailer and 0 otherwise. The 16 assertions of ``pmd_compress`` hold.
+       a compressed trailer and 0 otherwise. The 21 assertions of ``pmd_compress`` hold.
      - MATERIALS 1 and 2, PIXELS_MAX 8, TDATA 56 bits
      - abc pdr, unbounded
      - 14 and 29
@@ -791,7 +793,7 @@ model.
    * - plain beats and trailers unchanged, once and in order
      - ``a_plain_unchanged``, ``a_compressed_trailer``, ``a_axis_hold``, ``a_one_output_source``
    * - data beats only in an open compressed view
-     - None in the RTL. The unit test checks every beat against the model.
+     - ``a_data_in_view``
    * - ``pixels_sent_o``
      - The unit test.
    * - packer fill, codes and zero bits
@@ -806,11 +808,10 @@ model.
    * - length registers
      - The unit test.
    * - progress bounds
-     - None.
+     - ``a_code_enters``, ``a_pixel_wait``
    * - environment
      - ``a_flag_seven_clear`` (compressed views only), ``a_trailer_summary_clear``,
-       ``a_pixel_count`` and ``a_quiet_in_reset``. The input hold and the rule that a view starts
-       with a pixel beat have none.
+       ``a_pixel_count``, ``a_quiet_in_reset``, ``a_input_hold`` and ``a_view_has_pixel``
 
 The compression proofs have these limits:
 

@@ -777,7 +777,7 @@ class CompressSoak(BinningSoak):
 
 # Steps, view size and idle timeout of the compression soaks by build
 COMPRESS_SOAKS = {
-    "default": dict(steps=18, ppv=96, timeout=200),
+    "default": dict(steps=24, ppv=96, timeout=200),
     "bins2": dict(steps=18, ppv=96, timeout=200),
     "bins6": dict(steps=16, ppv=128, timeout=300),
     "lanes16": dict(steps=12, ppv=160, timeout=400, fast_memory=True, max_cycles=2_000_000),

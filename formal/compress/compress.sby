@@ -3,8 +3,8 @@ order_m1 pdr
 order_m2 pdr
 stream_m1 induction assumed
 stream_m2 induction assumed
-rice_m1 induction
-rice_m2 induction
+rice_m1 induction waits
+rice_m2 induction waits
 progress_m1 pdr
 progress_m2 pdr
 stall_m1 pdr
@@ -45,6 +45,9 @@ prep -top pmd_compress_formal
 # The order and rice tasks prove the assertions of pmd_compress at the same size and under the
 # same environment, so the stream tasks take them as assumptions.
 assumed: chformal -assert2assume pmd_compress_formal/u_compress.a_*
+# The wait counter of a_pixel_wait is not bounded by the induction helpers, so the rice tasks take
+# it as an assumption. The order and stall tasks prove it by pdr at the same size.
+waits: chformal -assert2assume pmd_compress_formal/u_compress.a_pixel_wait
 
 [files]
 rtl/pmd_pkg.sv

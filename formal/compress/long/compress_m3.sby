@@ -1,7 +1,7 @@
 [tasks]
 order pdr
 stream induction assumed
-rice induction
+rice induction waits
 progress pdr
 stall pdr
 cover reached
@@ -31,6 +31,9 @@ prep -top pmd_compress_formal
 # The order and rice tasks prove the assertions of pmd_compress at the same size and under the
 # same environment, so the stream tasks take them as assumptions.
 assumed: chformal -assert2assume pmd_compress_formal/u_compress.a_*
+# The wait counter of a_pixel_wait is not bounded by the induction helpers, so the rice task takes
+# it as an assumption. The order and stall tasks prove it by pdr at the same size.
+waits: chformal -assert2assume pmd_compress_formal/u_compress.a_pixel_wait
 
 [files]
 rtl/pmd_pkg.sv
