@@ -938,8 +938,8 @@ and its last pixel is absorbed by the last block instead of the block that
 holds it. The epoch then keeps at least one count from the view's last
 pixel until its last block is formed, whatever the latency of the stages
 after the block formation, and a list that waits for the epoch to drain
-also waits for those blocks. Every count returns to zero once the view's
-last beat has left.
+also waits for those blocks. Every count returns to zero once the
+compressor has taken the view's last beat.
 
 Worked example, BINS 2, W = 3, PPV = 7 (frame of three rows, the last one
 holding pixel 6 and two positions past the view), no charge sharing and no
@@ -1969,8 +1969,8 @@ Concurrent requests
    * - START near the capture of a held START.
      - A START that takes effect at an edge before the one where the last of
        the three conditions above is met merges with the held one. The
-       previous epoch has drained at the edge of its last pixel's output
-       handshake. A START written after the held list's first descriptor read
+       previous epoch has drained at the edge at which the compressor takes
+       its last pixel beat (see Epochs and commit). A START written after the held list's first descriptor read
        is issued (or, for an empty list, after its LOAD_DONE) is a new request
        that runs after it. For a START in between, either outcome is allowed.
    * - A COEF descriptor names a group that the active map references.

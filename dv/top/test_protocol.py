@@ -532,8 +532,10 @@ def report_before(tb, start_cycle, drain_cycle):
     write = next(event for event in events if event[0] == start_cycle and event[1] == "write"
                  and event[2][0] == LOAD_CTRL)
     events.remove(write)
-    index = next(i for i, event in enumerate(events) if event[0] == drain_cycle and event[1] == "out")
-    events.insert(index, (drain_cycle, "write", write[2]))
+    # The model drains the old epoch at the offer that follows the drain edge.
+    index = next(i for i, event in enumerate(events)
+                 if event[0] == drain_cycle + 1 and event[1] == "offer")
+    events.insert(index, (drain_cycle + 1, "write", write[2]))
 
 
 @cocotb.test()
@@ -659,7 +661,10 @@ async def test_start_merge_at_capture(dut):
         await tb.cycles(50)
         start_c = last_write(tb, LOAD_CTRL)
 
-        drain = tb.pixel_cycles[pixels_before + ppv - 1]
+        # The old epoch drains at the edge that first offers its last pixel beat on m_axis, the
+        # edge that ends the cycle before that offer.
+        handshake = tb.pixel_cycles[pixels_before + ppv - 1]
+        drain = max(cycle for cycle in tb.offer_cycles if cycle <= handshake) - 1
         reads = list_reads(tb, base, start_b)
         assert reads and reads[0] > drain, "B read memory before the old epoch drained"
         runs = len(reads)
