@@ -1823,8 +1823,8 @@ results are discarded. A pixel is in flight from its handoff by the ingress
 until the compressor takes its plain beat from the packer. For a view without
 compression that is the edge after which its beat is first offered on
 ``m_axis``. For a compressed view it is not seen at the ports: it comes after
-the pixel was accepted at the input and before the view's last data beat is
-first offered (see Sinogram compression). The compressor reads no table, so
+the pixel was accepted at the input and before the data beat that holds the
+first bit of the pixel's codes is first offered (see Sinogram compression). The compressor reads no table, so
 the pixel's epoch is free from then on, and a list that waits for the drain
 never waits for a compressed view to close. With binning, a pixel stops
 being in flight when the block that absorbs it is formed, and the block is in
