@@ -220,7 +220,9 @@ module pmd_cover
   logic pixel_out;
   logic trailer_out;
 
-  assign pixel_out   = m_axis_tvalid_i && m_axis_tready_i && !m_axis_tlast_i;
+  // Pixel flags are read from the plain beats at the compressor's input, because the data beats
+  // of a compressed view carry codes where a plain beat has its flags.
+  assign pixel_out   = compress_take_i && !compress_in_last_i;
   assign trailer_out = m_axis_tvalid_i && m_axis_tready_i && m_axis_tlast_i;
 
   // VIEW CHECKER
@@ -284,7 +286,7 @@ module pmd_cover
   for (genvar flag = 0; flag < PIXEL_FLAGS; flag++) begin : g_flag
     pixel_flag :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
-        pixel_out && m_axis_tdata_i[FLAG_BASE+flag]);
+        pixel_out && compress_in_data_i[FLAG_BASE+flag]);
   end
 
   for (genvar bit_index = 0; bit_index < SUMMARY_BITS; bit_index++) begin : g_summary

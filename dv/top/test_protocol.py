@@ -538,6 +538,18 @@ def report_before(tb, start_cycle, drain_cycle):
     events.insert(index, (drain_cycle + 1, "write", write[2]))
 
 
+def report_after(tb, start_cycle, drain_cycle):
+    """Report a START that took effect at the drain edge and ran as a list of its own. The write
+    completes in the cycle before the drain's offer, so the model would take it first."""
+    events = tb.events
+    write = next(event for event in events if event[0] == start_cycle and event[1] == "write"
+                 and event[2][0] == LOAD_CTRL)
+    events.remove(write)
+    index = next(i for i, event in enumerate(events)
+                 if event[0] == drain_cycle + 1 and event[1] == "offer")
+    events.insert(index + 1, (drain_cycle + 1, "write", write[2]))
+
+
 @cocotb.test()
 async def test_start_merge_while_held(dut):
     """Further STARTs while one is held (list running, commit pending, old epoch draining) merge."""
@@ -677,6 +689,8 @@ async def test_start_merge_at_capture(dut):
             assert runs == 2, f"START C after B's first read ({start_c - capture} cycles) merged"
         elif runs == 1:
             report_before(tb, start_c, drain)
+        elif start_c == drain:
+            report_after(tb, start_c, drain)
         tb.hold_events = False
         await settle(tb)
         check_runs(tb, f"delay {delay}", (base,), round_start, lists, commits, 1 + runs)

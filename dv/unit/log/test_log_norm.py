@@ -13,6 +13,7 @@ SEED = 7
 BINS = 4  # taken from the DUT at reset
 SEQ_W = 4  # taken from the DUT at reset
 COUNT_BITS = 22  # taken from the DUT at reset
+MODE_BITS = 5  # MODE_W of pmd_pkg, the width of each epoch's modes
 VIEW_PIXELS = 40
 TABLE_AIR = 1
 FLAG_REPLACED = 2
@@ -615,7 +616,7 @@ async def run_chain(dut, valid_percent, ready_percent, views_count, max_ppv, wai
     rng = random.Random(SEED + seed + (1 if sharing is not None else 2 if blocks is not None else 0))
     modes = drift or [(0, 0), (0, 0)]
     await reset(dut)
-    dut.modes_i.value = modes[0][0] | (modes[1][0] << 4)
+    dut.modes_i.value = modes[0][0] | (modes[1][0] << MODE_BITS)
     dut.drift_shift_i.value = modes[0][1] | (modes[1][1] << 4)
     sel_air = [0, 1]
     sel_bad = [1, 0]
