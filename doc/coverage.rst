@@ -408,7 +408,7 @@ which a compressed trailer waits on the output while codes of the next view wait
 
 On commit c93964b the short list of 72 runs missed only the row of one pixel. The view of one
 pixel in ``compress.short_views`` was then the only compressed row of one pixel, and the point
-leaves it out. ``compress.one_pixel_rows`` (``dv/top/test_compress_rows.py``) was added for it. It
+leaves it out. ``compress.one_pixel_rows`` (in ``dv/top/test_compress.py``) was added for it. It
 sends views of 17 pixels in rows of 16, 12 pixels in rows of 1 and 33 pixels in rows of 4 under
 backpressure, first compressed and then plain, and every compressed view must decode to its plain
 twin. ``make coverage-run-compress.one_pixel_rows`` alone hit the point 13 times, once for each

@@ -2,7 +2,7 @@
 # simulator options. Every run is in the CI list.
 COMPRESS_TESTS := alone with_charge_sharing with_pileup with_binning with_drift all_modes \
   binning_odd_rows row_pixels_rewrite short_views free_bits mode_toggle_backpressure \
-  long_backpressure reset_under_traffic register_reads
+  long_backpressure reset_under_traffic register_reads one_pixel_rows
 $(foreach test,$(COMPRESS_TESTS),$(eval $(call top_test,compress.$(test),default,test_compress,test_$(test),)))
 
 # Full views at the default build, views of 1,024 pixels at BINS 2 and BINS 6
