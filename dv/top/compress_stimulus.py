@@ -7,6 +7,7 @@ import calibration as cal
 from binning_stimulus import (SUMMARY_OVERLONG, SUMMARY_ROW_WIDE, SUMMARY_TRUNCATED, FirstSet,
                               block_count, check_modes, first_set, frame, mode_params)
 from drift_stimulus import DriftMixin
+from neighbour_stimulus import TrailerFields
 from pmd_model.compress import decode_view, encode_view, row_ends_of
 from pmd_tb import PIXELS_PER_VIEW, ROW_PIXELS, Stream, Testbench, TestbenchError
 
@@ -165,23 +166,11 @@ def check_example():
 
 # OUTPUT LOG
 @dataclasses.dataclass
-class SeenView:
+class SeenView(TrailerFields):
     beats: list  # data beats, or plain pixel beats
     trailer: int
     decoded: Decoded = None
     segment: int = 0  # resets before the view
-
-    @property
-    def number(self):
-        return self.trailer & 0xFFFFFFFF
-
-    @property
-    def received(self):
-        return (self.trailer >> 32) & 0xFFFF
-
-    @property
-    def summary(self):
-        return (self.trailer >> 48) & 0xFF
 
     @property
     def compressed(self):

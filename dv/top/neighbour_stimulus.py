@@ -198,10 +198,8 @@ def beat_fields(config, tdata):
     return values, (tdata >> (16 * config.MATERIALS)) & 0xFF
 
 
-@dataclasses.dataclass
-class ViewOut:
-    pixels: list  # tdata of every pixel beat
-    trailer: int
+class TrailerFields:
+    """View number, received count and summary of a view's trailer beat."""
 
     @property
     def number(self):
@@ -214,6 +212,12 @@ class ViewOut:
     @property
     def summary(self):
         return (self.trailer >> 48) & 0xFF
+
+
+@dataclasses.dataclass
+class ViewOut(TrailerFields):
+    pixels: list  # tdata of every pixel beat
+    trailer: int
 
 
 def views_out(tb):
