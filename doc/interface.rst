@@ -169,8 +169,10 @@ mode differs from that of the pixel before it, which happens only at the
 first pixel of a view after a commit that changed MODES.PILEUP, the pixel
 may start up to F cycles later than the bound gives. A view with charge sharing on holds about one row in the
 neighbour unit, which adds about ROW_PIXELS * F cycles of latency but no
-cycles a pixel, because the next view's first row enters while the last row
-of the view before is flushed.
+cycles a pixel while the next view has charge sharing on too. A view without
+charge sharing in effect that follows one with it waits for that flush and
+may take up to ROW_PIXELS * 3 * BINS cycles (ROW_PIXELS of the view before)
+more than the bound gives.
 
 Ports of pmd_top
 ----------------
@@ -483,7 +485,9 @@ of the view's record, after any pads, waits for room. A pixel beat that arrives
 during those pads or that wait finds no view open and is an orphan, not a cut
 beat.
 
-TRUNCATED and OVERLONG events and TRUNC_COUNT are raised at the close.
+TRUNCATED and OVERLONG events and TRUNC_COUNT are raised at the edge at which
+the view's record is pushed, after its pads, whether a header or the timeout
+closed it.
 
 Output stream
 -------------
@@ -1252,15 +1256,18 @@ bits read as 0. An access that ends with PSLVERR returns PRDATA 0.
 
 Status bits, counters and IRQ_STATUS bits change at the clock edge after the
 handshake or event that causes them, so a read whose first access cycle is the
-cycle of that handshake still returns the old value. Three orders between
-fields are fixed:
+cycle of that handshake still returns the old value. STATUS.VIEW_ACTIVE is the
+exception. It reads 1 in the cycle in which the header is accepted. Four
+orders between fields are fixed:
 
 * STATUS.EPOCH and STATUS.CALIBRATED change at the commit edge, and
   IRQ_STATUS.COMMIT_DONE is set one edge later.
 * LOAD_STATUS.ERROR and INDEX are written one edge before
   IRQ_STATUS.LOAD_ERROR is set.
-* LOAD_STATUS.BUSY rises at the second edge after the edge that completes the
-  START write.
+* LOAD_STATUS.BUSY rises at the edge after the one that completes the START
+  write.
+* LOAD_STATUS.BUSY falls at the edge at which LOAD_DONE or LOAD_ERROR is set,
+  unless another START is held.
 
 PSLVERR is returned in the completing cycle, and the access then has no
 effect, for an unmapped offset (read or write), for a write to a read-only
@@ -1842,7 +1849,11 @@ A list runs as follows:
 #. Each table is written into the copy that the active epoch does not select,
    and coefficients into their groups.
 #. The end-of-list checks run, and the commit becomes pending
-   (LOAD_STATUS.PENDING) and LOAD_DONE is raised.
+   (LOAD_STATUS.PENDING) and LOAD_DONE is raised. LOAD_DONE or LOAD_ERROR is
+   set at most 8 cycles after the list's last read beat, beats drained after
+   an error included. A list that reads no beat ends at most 8 cycles after
+   its capture, or, when quiesced, after no view is active and no pixel is in
+   flight.
 #. The commit takes effect when the next header is accepted, or at once if no
    view is active. The new epoch's record is derived from the active record:
    the selects of the tables that the list loaded are flipped and the others
@@ -1922,8 +1933,9 @@ LOAD_CTRL.QUIESCE = 1 reloads groups that the active map uses:
    cut and orphan beats are still accepted.
 #. Once no view is active and no pixel is in flight, the write pass runs the
    list again with writes and with LIVE skipped.
-#. The commit takes effect at once, LOAD_DONE and COMMIT_DONE are raised and
-   the hold is released.
+#. LOAD_DONE is raised, the hold is released and the commit becomes pending
+   at one edge, and the commit takes effect at the next, so PENDING reads 1
+   for one cycle and a header accepted in that cycle samples the new epoch.
 
 An error in the write pass means that memory changed between the passes. It
 reports LOST, clears STATUS.CALIBRATED (input blocked until a full list
@@ -1953,7 +1965,7 @@ Concurrent requests
        then accepted. It never shifts the padded view.
    * - A header arrives while the record FIFO is full.
      - If a view is open, the header closes it and is held until the packer
-       pops a record. If no view is open, the header is accepted at once,
+       pops a record. If no view is open, the header does not wait for room,
        because the new view's record is pushed only at its own close.
    * - APB writes to staging parameters, DESC_BASE, DESC_COUNT or QUIESCE
        during a list.
