@@ -72,11 +72,12 @@ async def check_modes(tb, modes):
 
 async def first_set(dut, seed, testbench, make_params, ppv, row, modes, degree=1, groups=2,
                     bad=None, timeout=500, max_cycles=600_000, physical=None, registers=(),
-                    after=()):
+                    after=(), enable=True):
     """Reset, then a first list of every table, a PILEUP table and every group of the pixel map,
     so that a later list may turn any mode on. AIR and MAP are laid out for blocks of rows of
     row pixels when binning is on. make_params(tables, modes) gives the staging parameters,
-    registers are read after the reset and after once the list has committed."""
+    registers are read after the reset and after once the list has committed. CTRL.ENABLE is
+    set ahead of the list unless enable is False."""
     config = build_config(dut)
     tb = testbench(dut, seed=seed, config=config, max_cycles=max_cycles)
     await tb.start()
@@ -86,7 +87,7 @@ async def first_set(dut, seed, testbench, make_params, ppv, row, modes, degree=1
                             bad=None if bad is None else set(bad))
     tables = binned(physical, ppv, row) if modes & MODE_BINNING else physical
     pileup = plausible_table(config, seed)
-    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout)
+    await tb.configure(pixels_per_view=ppv, row_pixels=row, timeout=timeout, enable=enable)
     await tb.load(full_list(tables, pileup, cal.groups_of(physical)), make_params(tables, modes))
     await check_modes(tb, modes)
     await tb.check_registers([MODES, LOADED, *after])

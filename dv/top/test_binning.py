@@ -18,7 +18,7 @@ from neighbour_stimulus import MODES, ModesMixin, build_config, view_by_number, 
 from pileup_stimulus import (ERR_MODE_TABLE, check_irq_line, error_fields, full_list,
                              plausible_table, refused, spread_counts, start_pending_list)
 from pmd_model import Config
-from pmd_tb import (ACTIVE_MODES, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS, LOAD_BUSY,
+from pmd_tb import (ACTIVE_MODES, CTRL, EVENT_LAG, IRQ_COMMIT_DONE, IRQ_ENABLE, IRQ_STATUS, LOAD_BUSY,
                     LOAD_PENDING, LOAD_STATUS, LOADED, MODE_CHARGE_SHARING, MODE_PILEUP,
                     PIXELS_PER_VIEW, ROW_PIXELS, STATUS, VIEW_CLOSE_TIMEOUT, TestbenchError)
 from test_neighbour import check_mode_accuracy, record_predictions, wait_until
@@ -456,6 +456,81 @@ async def test_owed_drain(dut):
 @cocotb.test()
 async def test_owed_drain_header(dut):
     await owed_blocks_drain(dut, 915, header_behind=True)
+
+
+# OWED BLOCKS OF A FULL BLOCK ROW
+async def watch_input(tb, beats, watch):
+    """Count the cycles with s_axis_tvalid low between the first beat offered and the handshake
+    of the beats-th beat, and record the cycle of that handshake."""
+    dut = tb.dut
+    accepted = 0
+    offered = False
+    while accepted < beats:
+        await RisingEdge(dut.clk_i)
+        if int(dut.s_axis_tvalid.value):
+            offered = True
+            if int(dut.s_axis_tready.value):
+                accepted += 1
+                watch["last"] = tb.cycle
+        elif offered:
+            watch["gaps"] += 1
+
+
+@cocotb.test()
+async def test_owed_full_row(dut):
+    """Charge sharing and binning at degree 1, views of 2 * W + 1 pixels in rows of W = ROW_MAX
+    and ROW_MAX - 1, so that the last pixel opens block row 1 alone and ROW_MAX / 2 - 1 blocks
+    are owed. Each view is one header and its pixels with TVALID high in every cycle, the
+    output always ready, and nothing behind it, so the idle timeout closes it. Every block must
+    leave before the close."""
+    seed = 916
+    config = build_config(dut)
+    row_max = config.ROW_MAX
+    modes = MODE_CHARGE_SHARING | MODE_BINNING
+    front_end = front_end_cycles(config, MODE_CHARGE_SHARING)
+
+    # Charge sharing holds row 1 until the last pixel arrives, so both block rows are formed
+    # after it. The timeout is twice their time at the front end's rate, so blocks that wait
+    # for the close are late by a wide margin.
+    timeout = 4 * (row_max // 2) * max(front_end, config.rounds(1))
+    tb, physical, tables, views = await binning_bench(dut, seed, ppv=2 * row_max + 1, row=row_max,
+                                                      modes=modes, degree=1, bad=set(),
+                                                      timeout=timeout, enable=False)
+    await tb.write(CTRL, 1)
+    tb.set_backpressure(0)
+    header = len(tb.header_beats(0, 0))
+
+    for row in (row_max, row_max - 1):
+        ppv = 2 * row + 1
+        await set_view(tb, ppv, row)
+        blocks = block_count(ppv, row)
+        width, _ = frame(ppv, row)
+        counts = class_counts(ppv, row, ppv, set())
+        before = len(tb.pixel_cycles)
+        watch = {"gaps": 0, "last": None}
+        watcher = cocotb.start_soon(watch_input(tb, header + ppv, watch))
+        views.send(views.phantom(ppv), ppv, row, True)
+        await tb.drain()
+        watcher.cancel()
+
+        # timing at the ports
+        where = f"rows of {row}"
+        assert watch["last"] is not None, f"{where}: the view's last pixel was not accepted"
+        assert watch["gaps"] == 0, f"{where}: s_axis_tvalid low in {watch['gaps']} cycles"
+        out = tb.pixel_cycles[before:]
+        assert len(out) == blocks, f"{where}: {len(out)} block beats, expected {blocks}"
+        owed = out[width:]
+        gaps = [b - a for a, b in zip(out[width - 1:], owed)]
+        tb.log.info("%s: %s, %d owed blocks, last pixel at %d, block row 1 from %+d to %+d, "
+                    "largest gap %d, close at %+d", where, counts, width - 1, watch["last"],
+                    out[width] - watch["last"], out[-1] - watch["last"], max(gaps), timeout)
+        assert out[-1] < watch["last"] + timeout, \
+            f"{where}: last block out {out[-1] - watch['last']} cycles after the last pixel, " \
+            f"the idle timeout closes the view after {timeout}"
+        assert tb.trailer_cycles[-1] > out[-1], f"{where}: trailer ahead of the last block"
+
+    await tb.finish()
+    views.assert_good()
 
 
 # ROW_WIDE

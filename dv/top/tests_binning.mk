@@ -19,3 +19,8 @@ $(eval $(call top_test,soak.binning.lanes16,lanes16,test_binning,test_soak_lanes
 
 # A list held while a view with blocks past its end drains, alone and with the next header behind
 $(foreach test,owed_drain owed_drain_header,$(eval $(call top_test,binning.$(test),default,test_binning,test_$(test),)))
+
+# A view whose last block row holds one pixel and owes the rest of a row of ROW_MAX / 2 blocks,
+# with charge sharing, TVALID high throughout and the idle timeout closing it
+$(eval $(call top_test,binning.owed_full_row,default,test_binning,test_owed_full_row,))
+$(eval $(call top_test_full,binning.owed_full_row.lanes16,lanes16,test_binning,test_owed_full_row,))
