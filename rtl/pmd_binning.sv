@@ -742,11 +742,12 @@ module pmd_binning
   // PROGRESS
   // The check follows the beats from their issue (a block, a flush step or an unbinned pixel)
   // to the output, where they leave in order and one for one. With R the longest output stall
-  // so far, a waiting block finds a place after at most R + 1 cycles, because a wait means a full
-  // output and one ready cycle frees a place. An unbinned pixel may wait 2 more cycles for the
-  // two stages to drain, which gives R + 3. An issued beat lands after 3 cycles behind at most
-  // three beats, and each beat leaves within R + 1 cycles of the one before, which gives
-  // 4 * R + 4. Each base has one cycle of margin.
+  // so far, an issue waits only while the four places are full. The output register then holds
+  // a beat loaded two or more cycles before, which leaves within R cycles and frees a place. An
+  // unbinned pixel also waits 2 cycles for the two stages to drain, at the same time, so an
+  // issue waits at most the larger of 2 and R cycles. An issued beat has at most three beats
+  // ahead of it, the first in the output register. That one leaves within R cycles and each
+  // later beat within R + 1 cycles of the one before, which gives 3 + 4 * R.
   logic issue_wanted;
   logic issue_taken;
 
@@ -754,9 +755,9 @@ module pmd_binning
   assign issue_taken  = issue || (handshake && !in_binned);
 
   pmd_progress_check #(
-      .WAIT_BASE     (4),
+      .WAIT_BASE     (2),
       .WAIT_STALLS   (1),
-      .LATENCY_BASE  (5),
+      .LATENCY_BASE  (3),
       .LATENCY_STALLS(4),
       .TRACK_DEPTH   (8)
   ) u_progress_check (
@@ -770,9 +771,14 @@ module pmd_binning
   );
 
   // INPUT WAIT
-  // An input pixel waits for at most one flush of up to PAIRS blocks and then for its own
-  // place, PAIRS + 1 issues of R + 3 cycles at most each.
-  localparam int unsigned INPUT_WAIT_BASE = (PAIRS + 1) << 2;
+  // A pixel waits longest behind a view's last pixel, while the flush issues up to PAIRS blocks.
+  // With R the longest output stall so far, the first flush block issues within the larger of 1
+  // and R cycles of the last pixel, since all four places are full only if the output register
+  // was loaded two or more cycles before it. Each later block issues one cycle after a beat
+  // leaves, within R + 1 cycles of the one before. An unbinned pixel then waits up to the larger
+  // of 2 and R cycles more for the two stages to drain and a place to free. The sum is at most
+  // PAIRS + 2 + (PAIRS + 1) x R.
+  localparam int unsigned INPUT_WAIT_BASE = PAIRS + 2;
   localparam int unsigned INPUT_WAIT_STALLS = PAIRS + 1;
 
   int unsigned stall_run_q;
@@ -812,8 +818,8 @@ module pmd_binning
   // of the view's last pixel. Beats become due in output order, so the oldest entry is the next
   // beat to leave.
   localparam int unsigned DUE_RING = PAIRS + 2 * PLACES;
-  localparam int unsigned LATENCY_BASE = PAIRS + 6;
-  localparam int unsigned LATENCY_STALLS = PAIRS + 3;
+  localparam int unsigned LATENCY_BASE = PAIRS + 3;
+  localparam int unsigned LATENCY_STALLS = PAIRS + 4;
 
   typedef struct packed {
     window_pixel_t pixel;      // as it entered, for an unbinned pixel
@@ -1173,8 +1179,13 @@ module pmd_binning
       out_data_o.drift_clear == due_head.pixel.drift_clear)
   else $error("pixel %0d left with drift bits other than its own", due_head.index);
 
-  // With R the longest output stall so far, a beat leaves at most PAIRS + 6 + (PAIRS + 3) x R
-  // cycles after it is due.
+  // The last of the PAIRS blocks that a last pixel in an even row makes due waits longest. That
+  // pixel needs no place, so four beats can be ahead of the flush, the first loaded into the
+  // output register two or more cycles before the pixel. With R the longest output stall so far,
+  // that beat leaves within R - 1 cycles of the pixel, and each of the PAIRS + 3 beats after it
+  // within R + 1 cycles of the one before, since a flush block issues as soon as a place frees.
+  // This gives PAIRS + 2 + (PAIRS + 4) x R. With no stall the flush issues a block in every cycle
+  // from the one after the pixel, and each leaves 3 cycles after its issue, which gives PAIRS + 3.
   latency_after_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       due_waiting |-> cycle_q - due_head.cycle <= LATENCY_BASE + LATENCY_STALLS * stall_seen)
