@@ -64,6 +64,7 @@ COUNTER_REGISTERS = (VIEW_COUNT, ORPHAN_COUNT, CUT_COUNT, GAP_COUNT, TRUNC_COUNT
 # FIELDS
 STATUS_CALIBRATED = 1 << 0
 STATUS_EPOCH = 1 << 1
+STATUS_HOLD = 1 << 4
 LOAD_START = 1 << 0
 LOAD_QUIESCE = 1 << 1
 LOAD_BUSY = 1 << 0
@@ -77,8 +78,9 @@ MODE_COMPRESS = 1 << 4
 
 FLAG_PADDED = 1 << 5
 
-# The interrupt shows a commit a few cycles after the epoch flips, so events reach the model
-# EVENT_LAG cycles late and the commit is placed among the events of the last COMMIT_WINDOW cycles.
+# irq_o shows a commit two edges after the epoch flips, and tests allow COMMIT_WINDOW cycles
+# between a header and the interrupt. Events reach the model EVENT_LAG cycles late, so that a
+# commit and the read beats of a list are placed before the reads that follow them are compared.
 COMMIT_WINDOW = 4
 EVENT_LAG = 3 * COMMIT_WINDOW
 
@@ -176,6 +178,7 @@ class Testbench:
         self.read_bursts = []  # (cycle, address) of every AR handshake
         self.hold_events = False  # keeps events from the model until the test releases them
         self.read_watchers = []  # called with (address, data, pslverr) at each read's place
+        self.compared_reads = []  # (first access cycle, address, data, RegRead) of checked reads
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(max_cycles))
@@ -370,6 +373,7 @@ class Testbench:
                 raise TestbenchError(f"AR burst at 0x{address:x} ARLEN {length} crosses 4 KB")
             if dut.m_axi_arready.value:
                 self.read_bursts.append((cycle, address))
+                self.events.append((cycle, "burst", length + 1))
                 self.outstanding_reads += 1
                 self.previous_ar = None
                 if self.outstanding_reads > 4:
@@ -378,25 +382,25 @@ class Testbench:
                 self.previous_ar = request
         elif self.previous_ar is not None:
             raise TestbenchError(f"ARVALID dropped without a handshake at cycle {cycle}")
-        if dut.m_axi_rvalid.value and dut.m_axi_rlast.value:
-            self.outstanding_reads -= 1
+        if dut.m_axi_rvalid.value and dut.m_axi_rready.value:
+            last = int(dut.m_axi_rlast.value)
+            self.events.append((cycle, "beat", last))
+            self.outstanding_reads -= last
 
     def _place_commit(self, cycle):
-        # The flip happened within the window before the interrupt. The first commit after reset
-        # comes before every beat, since TREADY is low until it. A later one taken at a header
-        # comes before that header. One taken with no view active comes after the last pixel of
-        # the view before it, which can still be in the window, and its order against later cut
-        # or orphan beats does not matter, so it goes after every beat of the window.
-        first = cycle - COMMIT_WINDOW
+        # COMMIT_DONE is set one edge after the flip and irq_o follows it, so the flip was at the
+        # edge two before this cycle. The commit goes after the reads and offers of the flip's
+        # cycle, which see the state before it, and ahead of its beats, as a header accepted at
+        # that edge samples the new epoch.
+        commit_cycle = cycle - 2
+        self.model.commit_seen(commit_cycle)
         position = len(self.events)
-        commit_cycle = cycle - 1
-        for index in range(len(self.events) - 1, -1, -1):
-            event_cycle, kind, payload = self.events[index]
-            if event_cycle < first:
+        while position:
+            event_cycle, kind, _ = self.events[position - 1]
+            if event_cycle < commit_cycle or event_cycle == commit_cycle and \
+                    kind in ("offer", "read", "unchecked read"):
                 break
-            if kind == "in" and (payload[1] or not self.calibrated):
-                position = index
-                commit_cycle = event_cycle
+            position -= 1
         self.calibrated = True
         self.events.insert(position, (commit_cycle, "commit", None))
         self.commits_seen += 1
@@ -439,7 +443,8 @@ class Testbench:
                 self.output_log.append(payload)
             elif kind == "read":
                 address, data, pslverr = payload
-                expected = model.apb_read(address)
+                expected = model.apb_read(address, header=self._header_at(cycle))
+                self.compared_reads.append((cycle, address, data, expected))
                 if bool(expected.pslverr) != bool(pslverr) or \
                         (data & expected.mask) != (expected.data & expected.mask):
                     raise TestbenchError(
@@ -457,6 +462,10 @@ class Testbench:
                     raise TestbenchError(
                         f"APB write 0x{address:03x} = 0x{data:08x} at cycle {cycle}: pslverr {pslverr}, "
                         f"model {int(bool(expected))}")
+            elif kind == "burst":
+                model.read_burst(payload)
+            elif kind == "beat":
+                model.read_beat(payload)
             elif kind == "commit":
                 model.commit_observed()
             elif kind == "reset":
@@ -468,6 +477,15 @@ class Testbench:
         if idle:
             model.clock(idle_cycle)
             model.stream_idle(idle)
+
+    def _header_at(self, cycle):
+        """A header beat is accepted in ``cycle``, among the events not yet processed."""
+        for event_cycle, kind, payload in self.events:
+            if event_cycle != cycle:
+                return False
+            if kind == "in" and payload[1]:
+                return True
+        return False
 
     def _check_model(self, cycle, kind):
         errors = self.model.errors
@@ -709,6 +727,18 @@ class Testbench:
                       len(self.output_log) - pixels, self.input_beats, self.cycle, self.commits_seen)
         if not self.output_log:
             raise TestbenchError("no output beat was checked")
+        self.log_status_reads()
+
+    def log_status_reads(self):
+        """How many checked reads compared each loader bit, and at which value."""
+        counts = []
+        for address, name, bit in ((LOAD_STATUS, "BUSY", LOAD_BUSY),
+                                   (LOAD_STATUS, "PENDING", LOAD_PENDING),
+                                   (STATUS, "HOLD", STATUS_HOLD)):
+            values = [data & bit for _, read_address, data, expected in self.compared_reads
+                      if read_address == address and expected.mask & bit]
+            counts.append(f"{name} {sum(1 for v in values if v)}/{len(values)}")
+        self.log.info("loader bits compared (reads at 1 / reads compared): %s", ", ".join(counts))
 
 
 class Stream:

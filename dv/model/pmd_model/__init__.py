@@ -2,8 +2,9 @@
 
 The model is driven by what a testbench sees at the ports of pmd_top and predicts the
 output stream, the register file and the loader outcomes.  It never looks at cycle
-timing except where the specification makes a result depend on it (the idle timeout),
-and it takes the commit instant from the testbench, checking that it is legal.
+timing except where the specification makes a result depend on it (the idle timeout and
+the loader's status bits), and it takes the commit instant from the testbench, checking
+that it is legal.
 
 Usage::
 
@@ -23,6 +24,9 @@ Usage::
     # loader: the testbench reports when it sees the epoch flip (COMMIT_DONE)
     model.commit_observed()
     model.load_end_observed()            # optional, needed for quiesced lists
+    model.read_burst(beats)              # AR handshake on m_axi, beats = ARLEN + 1
+    model.read_beat(rlast)               # R handshake on m_axi
+    model.commit_seen(edge)              # COMMIT_DONE seen on irq_o, reported at once
 
     # input stream, in acceptance order
     model.stream_beat(tdata, tuser)      # one accepted s_axis beat
@@ -42,7 +46,9 @@ clears CTRL.ENABLE is legal), and call ``clock(edge)`` before the events of each
 so that a W1C write keeps the IRQ_STATUS bits raised at its own edge.  ``commit_observed`` goes before the header beat whose
 acceptance applied the commit; otherwise it goes where no view is active, or, while a
 view is active, anywhere before the header or timeout that ends it (the model then
-applies it there, and a pixel beat in between is an error).  The idle timeout closes
+applies it there, and a pixel beat in between is an error).  Reported at the commit edge
+itself, after the reads whose first access cycle ends at that edge and ahead of that
+cycle's beats, it also times LOAD_STATUS.PENDING.  The idle timeout closes
 a view once ``stream_idle`` has counted VIEW_CLOSE_TIMEOUT cycles, so a beat after
 exactly that many idle cycles finds the view closed.  A list is captured when its
 START is written or, if it is held, once no commit is pending and no pixel of the old
@@ -63,10 +69,27 @@ capture seen at the ports (a list's first descriptor read) against ``drain``.  A
 is not checked, because the specification gives no delay from the drain to the capture.  A
 quiesced write pass is accepted anywhere no pixel is certainly in flight.
 
-Predictions of register bits whose value depends on timing (LOAD_STATUS BUSY,
-PENDING and HOLDING, STATUS.HOLD, and STATUS.VIEW_ACTIVE while the last pixels of a
-view are still in flight) are masked out of ``RegRead.mask``.  STATUS.IN_FLIGHT is
-predicted except while only compressed pixels inside their window may be in flight.
+A register bit is left out of ``RegRead.mask`` only while its edge lies in a window that the
+specification leaves open.  STATUS.VIEW_ACTIVE is left out while the last pixels of a view
+may still wait for the rate stage, and STATUS.IN_FLIGHT while only compressed pixels inside
+their window may be in flight.  VIEW_ACTIVE reads 1 in the cycle in which a header is
+accepted, so the testbench passes ``header=True`` to ``apb_read`` for a read whose first
+access cycle is that cycle.
+
+LOAD_STATUS.BUSY rises at the edge after the one at which the START write takes effect and
+falls when the last list requested ends.  A list ends once it has every read beat that its
+outcome needs and no burst is due, at most 8 edges after its last beat.  A list that reads
+nothing ends at most 8 edges after its capture, which the model takes to come at its own
+capture edge or the one after.  The model therefore needs every AR and R handshake of m_axi
+(``read_burst`` and ``read_beat``) at its edge, and leaves BUSY out between the list's last
+beat and the bound.  LOAD_STATUS.PENDING runs from the end of a good list to its commit, and
+from a quiesced list's LOAD_DONE to its commit, which follows one edge later.  STATUS.HOLD
+and LOAD_STATUS.HOLDING rise at the end of a quiesced list's verify pass, which lies between
+its last beat and the write pass's first AR handshake, and fall at the list's end.  The end
+of a quiesced list is known from its commit, so the testbench reports the commit edge with
+``commit_seen`` as soon as it sees COMMIT_DONE, ahead of the events before it.  Without
+``clock`` no edge is known, and BUSY, PENDING, HOLDING and STATUS.HOLD are left out.
+
 PIXEL_COUNT and the STAT registers change at the edge before a beat is first offered on
 m_axis: report that offer with
 ``offer_output(tdata, tlast)`` ahead of any read whose first access cycle is the offer

@@ -13,6 +13,7 @@ from .compress import ViewEncoder
 from .config import Config
 from .loader import (AIR, BAD, ERR_LOST, MAP, PILEUP, RATE, EpochRecord, ListResult, Params,
                      Tables, next_record, run_list)
+from .timing import LoaderTiming
 
 # INTERRUPT BITS
 IRQ_LOAD_DONE = 0
@@ -76,8 +77,12 @@ ESTIMATE_READ_SHIFT = 11  # DRIFT_ESTIMATE shows d_b[42:11]
 
 ID_VALUE = 0x504D4401
 WORD = 0xFFFFFFFF
-STATUS_PREDICTED = 0x0F  # HOLD depends on when the verify pass ends
-LOAD_STATUS_PREDICTED = 0x00FF0F00  # BUSY, PENDING and HOLDING depend on loader timing
+STATUS_VIEW_ACTIVE = 1 << 2
+STATUS_IN_FLIGHT = 1 << 3
+STATUS_HOLD = 1 << 4
+LOAD_BUSY = 1 << 0
+LOAD_PENDING = 1 << 1
+LOAD_HOLDING = 1 << 2
 
 # FLIGHT STATES
 NONE_IN_FLIGHT = 0
@@ -352,6 +357,7 @@ class Model:
         self.commit_deferred = False
         self.load_result = ListResult()
         self.lists = []  # (quiesce, ListResult) of every list run since reset
+        self.timing = LoaderTiming(self._judge_write_pass)
 
         # drift tracking
         self.estimates = [0] * cfg.BINS
@@ -433,22 +439,28 @@ class Model:
         elif addr == REG_LOAD_CTRL:
             self.regs[addr] = value & 2
             if value & 1:
+                if not self.request and self.edge is not None:
+                    self.timing.request(self.edge)
                 self.request = True
                 self._try_start()
         else:
             self.regs[addr] = value
         return False
 
-    def apb_read(self, addr):
-        """One APB read; returns RegRead(data, mask, pslverr)."""
+    def apb_read(self, addr, header=False):
+        """One APB read; returns RegRead(data, mask, pslverr).
+
+        ``header`` says that a header beat is accepted in the read's first access cycle, which
+        STATUS.VIEW_ACTIVE already shows.
+        """
         addr &= 0xFFC
-        value = self._read_value(addr)
+        value = self._read_value(addr, header)
         if value is None:
             return RegRead(0, 0, True)
         data, mask = value if isinstance(value, tuple) else (value, WORD)
         return RegRead(data & WORD, mask, False)
 
-    def _read_value(self, addr):
+    def _read_value(self, addr, header=False):
         cfg = self.cfg
         if addr == REG_ID:
             return ID_VALUE
@@ -460,14 +472,21 @@ class Model:
             return cfg.ROW_MAX
         if addr == REG_STATUS:
             flight = self.flight()
-            status = (int(self.calibrated) | self.epoch << 1 | int(self.view_active) << 2
-                      | int(flight != NONE_IN_FLIGHT) << 3 | int(self.quiesce is not None) << 4)
-            mask = STATUS_PREDICTED
-            if not self.view_active and flight != NONE_IN_FLIGHT:
+            active = self.view_active or header
+            _, _, hold = self._loader_bits()
+            status = int(self.calibrated) | self.epoch << 1
+            status |= STATUS_VIEW_ACTIVE if active else 0
+            status |= STATUS_IN_FLIGHT if flight != NONE_IN_FLIGHT else 0
+            mask = WORD
+            if not active and flight != NONE_IN_FLIGHT:
                 # the last pixel or pad may still wait for its handoff to the rate stage
-                mask &= ~(1 << 2)
+                mask &= ~STATUS_VIEW_ACTIVE
             if flight == MAYBE_IN_FLIGHT:
-                mask &= ~(1 << 3)
+                mask &= ~STATUS_IN_FLIGHT
+            if hold is None:
+                mask &= ~STATUS_HOLD
+                hold = self.quiesce is not None
+            status |= STATUS_HOLD if hold else 0
             return status, mask
         if addr == REG_IRQ_STATUS:
             if self.truncations_unsettled:
@@ -476,11 +495,18 @@ class Model:
         if addr == REG_LOAD_CTRL:
             return self.regs[REG_LOAD_CTRL] & 2
         if addr == REG_LOAD_STATUS:
-            busy = self.request or self.quiesce is not None
-            status = (int(busy) | int(self.pending is not None) << 1
-                      | int(self.quiesce is not None) << 2
-                      | self.load_result.code << 8 | self.load_result.index << 16)
-            return status, LOAD_STATUS_PREDICTED
+            status = self.load_result.code << 8 | self.load_result.index << 16
+            mask = WORD
+            # the state in event order stands in for a bit whose edge is not known
+            order = (self.request or self.quiesce is not None, self.pending is not None,
+                     self.quiesce is not None)
+            bits = zip((LOAD_BUSY, LOAD_PENDING, LOAD_HOLDING), self._loader_bits(), order)
+            for bit, state, fallback in bits:
+                if state is None:
+                    mask &= ~bit
+                    state = fallback
+                status |= bit if state else 0
+            return status, mask
         if addr == REG_LOADED:
             return self.tables.loaded_register()
         if addr == REG_ACTIVE_DEGREE:
@@ -519,6 +545,13 @@ class Model:
         if REG_DRIFT_ESTIMATE <= addr < REG_DRIFT_ESTIMATE + 4 * cfg.BINS:
             return estimate_word(self.estimates[(addr - REG_DRIFT_ESTIMATE) // 4]), settled
         return None
+
+    def _loader_bits(self):
+        """(BUSY, PENDING, HOLD) as a read in the current cycle returns them, None where the
+        edge is not known. Without clock() no edge is known."""
+        if self.edge is None:
+            return None, None, None
+        return self.timing.bits(self.edge - 1)
 
     def clock(self, edge):
         """The events that follow were handshaken at clock edge ``edge`` (increasing numbers).
@@ -620,11 +653,13 @@ class Model:
         self.load_result = ListResult()  # ERROR and INDEX clear at the capture
         if quiesced:
             result = self._pass(capture, write=False, check_live=False)
-            if result.ok:
-                self.quiesce = (capture, result)
-                return
         else:
             result = self._pass(capture, write=True, check_live=True)
+        if self.edge is not None:
+            self.timing.capture(self.captures[-1], quiesced, result)
+        if quiesced and result.ok:
+            self.quiesce = (capture, result)
+            return
         self._end_list(quiesced, result)
         if result.ok:
             self.pending = next_record(self.records[self.epoch], result, capture[2])
@@ -634,12 +669,21 @@ class Model:
         self.lists.append((quiesced, result))
         self._event(IRQ_LOAD_DONE if result.ok else IRQ_LOAD_ERROR)
 
+    def _judge_write_pass(self):
+        """Outcome of the write pass of the list in the hold, without writing."""
+        if self.quiesce is None:
+            return self.load_result
+        capture, _ = self.quiesce
+        return self._pass(capture, write=False, check_live=False)
+
     def _write_pass(self):
         capture, _ = self.quiesce
         self.quiesce = None
         result = self._pass(capture, write=True, check_live=False)
+        if self.edge is not None:
+            self.timing.write_judged(result)
         if not result.ok:
-            result = ListResult(code=ERR_LOST, index=result.index)
+            result = ListResult(code=ERR_LOST, index=result.index, beats=result.beats)
             self.calibrated = False
             self._end_list(True, result)
             self._try_start()
@@ -671,16 +715,42 @@ class Model:
             if record is None:
                 self._error(f"commit observed, but the write pass ends with {self.load_result}")
                 return
+            self._timed_commit()
             self._commit(record)
             return
         if self.pending is None:
             self._error("commit observed with no commit pending")
             return
+        self._timed_commit()
         if self.view_active:
             self.commit_deferred = True
         else:
             record, self.pending = self.pending, None
             self._commit(record)
+
+    def _timed_commit(self):
+        if self.edge is not None:
+            self.timing.committed(self.edge)
+
+    def commit_seen(self, edge):
+        """The testbench saw irq_o rise for COMMIT_DONE, so the epoch flipped at ``edge``.
+
+        Call it as soon as the rise is seen, ahead of the events before it. ``commit_observed``
+        still goes at its place in the event order. With it, a read reported before that place
+        predicts the last edges of a quiesced list, whose LOAD_DONE comes one edge before its
+        commit.
+        """
+        self.timing.commit_seen(edge)
+
+    def read_burst(self, beats):
+        """An AR handshake on m_axi for a burst of ``beats`` beats."""
+        if self.edge is not None:
+            self.timing.burst(self.edge, beats)
+
+    def read_beat(self, last):
+        """An R handshake on m_axi, ``last`` being RLAST."""
+        if self.edge is not None:
+            self.timing.beat(self.edge, last)
 
     def capture_observed(self, edge):
         """The testbench saw the block capture the list last STARTed, at ``edge`` at the latest.

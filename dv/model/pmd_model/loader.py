@@ -78,6 +78,7 @@ class ListResult:
     index: int = 0
     loaded: set = field(default_factory=set)
     mask: frozenset = None  # group mask of a loaded MAP
+    beats: int = 0  # read beats that the block must have received to reach this outcome
 
     @property
     def ok(self):
@@ -181,17 +182,22 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
     def beat_error(addr, length):
         return any(resp_error(addr + k) for k in range(0, length, BEAT_BYTES))
 
-    def fail(code, index):
+    def fail(code, index, beats=None):
         result.code, result.index = code, index
+        if beats is not None:
+            result.beats = beats
         return result
 
     if count and base % DESCRIPTOR_BYTES:
         return fail(ERR_ALIGN, 0)
 
+    # result.beats counts the beats of every descriptor and image that passed
     for i in range(count):
         desc_addr = (base + DESCRIPTOR_BYTES * i) & addr_mask
-        if beat_error(desc_addr, DESCRIPTOR_BYTES):
-            return fail(ERR_AXI, i)
+        for beat in range(DESCRIPTOR_BYTES // BEAT_BYTES):
+            if beat_error(desc_addr + BEAT_BYTES * beat, BEAT_BYTES):
+                return fail(ERR_AXI, i, result.beats + beat + 1)
+        result.beats += DESCRIPTOR_BYTES // BEAT_BYTES
         words = struct.unpack("<8I", read(desc_addr, DESCRIPTOR_BYTES))
         kind = words[0] & 0x7
         first = (words[0] >> 8) & 0xFF
@@ -230,7 +236,8 @@ def run_list(cfg, tables, read, resp_error, base, count, params, active, calibra
         if write and kind in SELECT_TABLES:
             tables.set_loaded(copy[kind], kind, good_crc)
         if failure is not None:
-            return fail(failure[0], i)
+            return fail(failure[0], i, result.beats + failure[1] + 1)
+        result.beats += length // BEAT_BYTES
         if not good_crc:
             return fail(ERR_CRC, i)
 
