@@ -5,9 +5,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import calibration as cal
 from calibration import AIR, COEF, MAP, RATE, Descriptor
-from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, DESC_BASE_LO, DESC_COUNT, LOAD_CTRL,
-                    LOAD_QUIESCE, LOAD_START, LOAD_STATUS, OUT_SHIFT, PIXELS_PER_VIEW, STATUS,
-                    X_MAX, Stream, Testbench)
+from pmd_tb import (ACTIVE_DEGREE, COMMIT_WINDOW, DESC_BASE_LO, DESC_COUNT, LOAD_BUSY,
+                    LOAD_CTRL, LOAD_PENDING, LOAD_QUIESCE, LOAD_START, LOAD_STATUS, OUT_SHIFT,
+                    PIXELS_PER_VIEW, STATUS, STATUS_HOLD, X_MAX, Stream, Testbench)
 from test_concurrency import send_after, trailers
 from test_errors import (ReadWatch, clear_load_events, error_fields, input_blocked, lost_list_end,
                          refused, views)
@@ -444,4 +444,86 @@ async def test_staging_writes_before_first_read(dut):
     tb.log.info("free START cuts %s (%d rounds with a write in the window), held START cut %d",
                 sorted(cuts), inside, held_cut)
     stream.view(ppv)
+    await tb.finish()
+
+
+# START AND LOAD_STATUS BACK TO BACK
+def compared(tb, address, bit, since):
+    """(first access cycle, value of the bit) of the reads since a cycle that the model compared
+    at that bit."""
+    return [(cycle, data & bit) for cycle, read_address, data, expected in tb.compared_reads
+            if cycle > since and read_address == address and expected.mask & bit]
+
+
+@cocotb.test()
+async def test_start_status_back_to_back(dut):
+    """LOAD_STATUS read in the cycle after the START write completes, and one cycle later.
+
+    BUSY must read 1 in both, as it rises at the edge after the one that completes the write.
+    Lists that read nothing are polled from there in three phases, so that one read of a
+    quiesced list meets its cycle of PENDING, and a quiesced RATE list is polled through its
+    write pass, where STATUS.HOLD reads 1.
+    """
+    tb, calibration, stream = await ready(dut, seed=311)
+    tb.set_read_latency(0)
+    empty = tb.place_list([])
+    rate = tb.place_list([Descriptor(RATE, calibration.images()[RATE])])
+
+    async def start(base, count, quiesce, gap):
+        await tb.write(DESC_BASE_LO, base)
+        await tb.write(DESC_COUNT, count)
+        since = tb.cycle
+        await tb.write(LOAD_CTRL, LOAD_START | (LOAD_QUIESCE if quiesce else 0))
+        if gap:
+            await tb.cycles(gap)
+        return since
+
+    def start_edge(since):
+        return next(cycle for cycle, address, _ in tb.write_log
+                    if cycle > since and address == LOAD_CTRL)
+
+    async def settle():
+        await tb.cycles(40)
+        tb.flush_events()
+
+    # BUSY is compared at the first read of every round but a late one after a list that reads
+    # nothing, which may have ended by then
+    pending_seen = []
+    rounds = [(empty, 0, False, 0), (rate, 1, False, 0), (rate, 1, False, 1),
+              (empty, 0, True, 0), (empty, 0, True, 1), (empty, 0, True, 2)]
+    for base, count, quiesce, gap in rounds:
+        since = await start(base, count, quiesce, gap)
+        for _ in range(8):
+            await tb.read(LOAD_STATUS)
+        await settle()
+        write = start_edge(since)
+        busy = compared(tb, LOAD_STATUS, LOAD_BUSY, write)
+        tb.log.info("%s list of %d, START at %d: BUSY %s", "quiesced" if quiesce else "normal",
+                    count, write, " ".join(f"{cycle - write}:{bit}" for cycle, bit in busy))
+        if count or not gap:
+            assert busy and busy[0][0] == write + 2 + gap, \
+                f"the first read after the START at {write} was not compared at its BUSY bit"
+            assert busy[0][1], f"BUSY read 0 in cycle {busy[0][0]}, {gap} idle after the START"
+        if count:
+            await tb.wait_list_end()
+        pending = [cycle - write for cycle, bit in compared(tb, LOAD_STATUS, LOAD_PENDING, write)
+                   if bit]
+        tb.log.info("PENDING compared as 1 at %s", pending)
+        if quiesce:
+            pending_seen += pending
+    assert pending_seen, "no read met the cycle of PENDING of a quiesced list"
+
+    since = await start(rate, 1, True, 0)
+    for _ in range(60):
+        await tb.read(STATUS)
+        if not await tb.read(LOAD_STATUS) & LOAD_BUSY:
+            break
+    await settle()
+    write = start_edge(since)
+    held = [cycle for cycle, bit in compared(tb, STATUS, STATUS_HOLD, write) if bit]
+    tb.log.info("quiesced RATE list, START at %d: HOLD compared as 1 at %s", write,
+                [cycle - write for cycle in held])
+    assert held, "no read of STATUS was compared while the hold was certain"
+    assert not await tb.read(LOAD_STATUS) & LOAD_BUSY
+    stream.view(256)
     await tb.finish()

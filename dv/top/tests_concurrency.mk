@@ -17,3 +17,4 @@ $(eval $(call top_test_full,lanes16.map_groups_readback,lanes16,test_loader_edge
 $(eval $(call top_test,loader.quiesce_verify_end_at_header,default,test_loader_edges,test_quiesce_verify_end_at_header,))
 $(eval $(call top_test,loader.live_after_lost,default,test_loader_edges,test_live_after_lost,))
 $(eval $(call top_test,loader.staging_writes_before_first_read,default,test_loader_edges,test_staging_writes_before_first_read,))
+$(eval $(call top_test,loader.start_status_back_to_back,default,test_loader_edges,test_start_status_back_to_back,))
