@@ -1,4 +1,5 @@
 import dataclasses
+import itertools
 import os
 import random
 
@@ -482,7 +483,8 @@ async def test_owed_full_row(dut):
     and ROW_MAX - 1, so that the last pixel opens block row 1 alone and ROW_MAX / 2 - 1 blocks
     are owed. Each view is one header and its pixels with TVALID high in every cycle, the
     output always ready, and nothing behind it, so the idle timeout closes it. Every block must
-    leave before the close."""
+    leave before the close. Two views in rows of ROW_MAX, back to back with the output ready one
+    cycle in 21, then repeat the case with stall runs that the output port sets."""
     seed = 916
     config = build_config(dut)
     row_max = config.ROW_MAX
@@ -528,6 +530,19 @@ async def test_owed_full_row(dut):
             f"{where}: last block out {out[-1] - watch['last']} cycles after the last pixel, " \
             f"the idle timeout closes the view after {timeout}"
         assert tb.trailer_cycles[-1] > out[-1], f"{where}: trailer ahead of the last block"
+
+    # output ready one cycle in 21
+    ppv = 2 * row_max + 1
+    await set_view(tb, ppv, row_max)
+    tb.sink.set_pause_generator(itertools.cycle([True] * 20 + [False]))
+    before = len(tb.pixel_cycles)
+    for _ in range(2):
+        views.send(views.phantom(ppv), ppv, row_max, True)
+    await tb.drain()
+    tb.set_backpressure(0)
+    out = len(tb.pixel_cycles) - before
+    assert out == 2 * block_count(ppv, row_max), \
+        f"output ready 1 in 21: {out} block beats, expected {2 * block_count(ppv, row_max)}"
 
     await tb.finish()
     views.assert_good()

@@ -23,4 +23,4 @@ $(foreach test,owed_drain owed_drain_header,$(eval $(call top_test,binning.$(tes
 # A view whose last block row holds one pixel and owes the rest of a row of ROW_MAX / 2 blocks,
 # with charge sharing, TVALID high throughout and the idle timeout closing it
 $(eval $(call top_test,binning.owed_full_row,default,test_binning,test_owed_full_row,))
-$(eval $(call top_test_full,binning.owed_full_row.lanes16,lanes16,test_binning,test_owed_full_row,))
+$(foreach build,bins2 lanes16,$(eval $(call top_test_full,binning.owed_full_row.$(build),$(build),test_binning,test_owed_full_row,)))
