@@ -250,14 +250,17 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
      - PIXELS_MAX 256 at BINS 2 and 4, and the default build, R = 3
      - abc pdr, unbounded
      - 9 to 11
-   * - ``binning`` (wait, wait_row8)
+   * - ``binning`` (wait, wait_row8, wait_r5, wait_row8_r5, wait_r11), and
+       ``binning_wait_row8_r11`` in ``formal/binning/long`` and outside CI
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
-       views, an input pixel waits at most (ROW_MAX / 2 + 1) x (R + 2) cycles for its
-       handshake, 15 at ROW_MAX 4 and 25 at ROW_MAX 8
-     - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
+       views, an input pixel waits at most ROW_MAX / 2 + 2 + (ROW_MAX / 2 + 1) x R cycles for
+       its handshake: 13, 19 and 37 at ROW_MAX 4 with R = 3, 5 and 11, and 21, 31 and 61 at
+       ROW_MAX 8
+     - BINS 2, ROW_MAX 4 with PIXELS_MAX 8 and ROW_MAX 8 with PIXELS_MAX 16, each at R = 3, 5
+       and 11
      - abc pdr, unbounded
-     - 4 and 13
+     - 2, 10, 3, 9 and 8, and 91 for ``binning_wait_row8_r11``
    * - ``binning_queue`` (order, order_row8)
      - pmd_binning
      - every beat leaves only once it is due and in the order in which beats become due: block
@@ -266,7 +269,7 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
        with the epoch and binned bit of its view, so exactly one beat leaves for every block
      - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 6 and 11
+     - 4 and 11
    * - ``binning_queue`` (members, members_row8)
      - pmd_binning
      - the members that a block takes are exactly its frame positions inside the row and before
@@ -275,22 +278,23 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
        the view falls into exactly one block
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 6 and 17
+     - 5 and 17
    * - ``binning_queue`` (flight, flight_row8)
      - pmd_binning
      - the harness's in-flight count of each epoch is never negative and, when a view's last
        beat leaves, equals the pixels of that epoch taken since the view's last pixel
      - as ``binning_queue`` (order)
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 17 and 50
-   * - ``binning_queue`` (latency, latency_row8)
+     - 15 and 43
+   * - ``binning_queue`` (latency, latency_row8, latency_r5, latency_row8_r5, latency_r11,
+       latency_row8_r11)
      - pmd_binning
      - with the output stalled at most R cycles in a row and the binning mode changing between
-       views, a beat leaves at most ROW_MAX / 2 + 6 + (ROW_MAX / 2 + 3) x R cycles after it is
-       due, 23 at ROW_MAX 4 and 31 at ROW_MAX 8
-     - as ``binning_queue`` (order)
+       views, a beat leaves at most ROW_MAX / 2 + 3 + (ROW_MAX / 2 + 4) x R cycles after it is
+       due: 23, 35 and 71 at ROW_MAX 4 with R = 3, 5 and 11, and 31, 47 and 95 at ROW_MAX 8
+     - as ``binning_queue`` (order), each size at R = 3, 5 and 11
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 7 and 13
+     - 5, 12, 5, 13, 5 and 12
    * - ``binning_queue`` (order_free, members_free)
      - pmd_binning
      - the properties of ``binning_queue`` (order) and (members), with the data words, the
@@ -299,7 +303,7 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
        member
      - ROW_MAX 4, PIXELS_MAX 256, BINS 2, R = 3
      - smtbmc (bitwuzla), induction depth 2, unbounded
-     - 6 and 10
+     - 5 and 10
    * - ``binning_queue`` (cover)
      - pmd_binning
      - the last block of the worked example of the specification (W = 3, PPV = 7) leaves with
@@ -307,7 +311,7 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
        due at once (four places and two flush blocks)
      - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
-     - 74
+     - 62
    * - pair of the neighbour and binning units, by composition
      - pmd_neighbour and pmd_binning, the neighbour's output feeding the binning unit
      - blocks and pixels leave the pair in the order of ``binning_queue`` (order), with the
@@ -327,21 +331,21 @@ and ``table_copy_wide.bins4`` in 412 s of process time.
      - smtbmc (bitwuzla), bounded, depth 14; cover (yices), depth 24
      - 141 and 235
    * - ``binning`` (cover)
-     - as above
+     - pmd_binning
      - the worked example of the specification (W = 3, PPV = 7) leaves completely, a view of
        W = 1 and PPV = 5 leaves with the next view already inside, and the in-flight count of
        the epoch of a view of W = 3 and PPV = 1 is one while its block past the view is still
        to leave
-     - as above
+     - ROW_MAX 4, PIXELS_MAX 8, BINS 2, R = 3
      - smtbmc cover, depth 30
-     - 5
+     - 3
    * - ``binning_owed``, ``binning_owed_row8``
      - pmd_binning
      - while a binned view whose last pixel has entered still has its last beat inside the unit,
        the harness's in-flight count of the view's epoch is not zero
-     - as ``binning`` (wait)
+     - BINS 2, R = 3, ROW_MAX 4 with PIXELS_MAX 8, and ROW_MAX 8 with PIXELS_MAX 16
      - smtbmc, induction depth 4, unbounded
-     - 75 and 115
+     - 66 and 119
    * - front-end progress (cover tasks)
      - as above
      - each wait and latency bound above is reached exactly
@@ -381,7 +385,8 @@ support (M52) is resolved by its own miter in CI. Most of the time of a ``table_
 to the proof.
 
 The ``binning``, ``binning_queue`` and ``binning_owed`` tasks were added later.
-``binning_owed_row8`` runs in ``make formal-long``, because its time would lengthen CI.
+``binning_owed_row8`` and ``binning_wait_row8_r11`` run in ``make formal-long``, because their
+times would lengthen CI.
 
 The neighbour and binning jobs were timed again after their harnesses began to take the input
 stream and its rules from one include (``formal/neighbour/pmd_pixel_env.svh``, and
@@ -389,8 +394,9 @@ stream and its rules from one include (``formal/neighbour/pmd_pixel_env.svh``, a
 by its own target, two at a time beside other jobs of the machine, and each gave the result it gave
 before. ``neighbour`` (output), ``binning_queue`` (order_free, members_free) and
 ``neighbour_release_proof`` were first run then. The binning unit's jobs ran once more after the
-parameters became free in ``order_free`` and ``members_free``. The rows give the wall seconds of
-the last run of each job.
+parameters became free in ``order_free`` and ``members_free``, and again, two at a time by their
+own targets, after the wait and latency tasks gained R = 5 and R = 11. The rows give the wall
+seconds of the last run of each job.
 
 The neighbour proofs close by induction because the harness follows every pixel that the unit
 holds. It keeps the input position of the window sequencer, the flush in progress, the number
@@ -880,8 +886,11 @@ the specification places on the environment or that the register file enforces.
   free otherwise. Flags and bad bits are free, the other parameters and the data words are 0. In
   the ``order_free`` and ``members_free`` tasks every field that no stream rule sets and every
   parameter but the BINNING bit are free instead, but for the member count (1) and the binned
-  bit (0). The input holds a pixel until
-  the handshake, and the output may be stalled for at most R = 3 cycles in a row.
+  bit (0). The input holds a pixel until the handshake, and the output may be stalled for at
+  most R cycles in a row, in any pattern. R is 3, and the wait and latency tasks run again at
+  R = 5 and R = 11. These are the longest stall runs that the log stage gives with charge
+  sharing, where it takes a block every 3 x BINS cycles, at BINS 2 and at the default BINS 4.
+  Longer runs come from backpressure behind the log stage.
 * The ``binning_pair`` check drives the neighbour unit as the neighbour proofs do, with free
   parameters, selects, table writes, flags, starved bits and counts. The neighbour's output
   feeds the binning unit directly, and the binning unit's output may be stalled for at most
@@ -984,8 +993,15 @@ Limits
   its row RAM by name, and takes the member count of a row RAM word at a fixed bit offset of
   the unit's partial sums. A rename stops it at elaboration, a change of that layout makes it
   read the wrong bits, and a build with ``PMD_MACROS`` is not covered.
-* The latency bound of ``binning_queue`` was not tried lower. Its cover task reaches a beat that
-  leaves 15 cycles after it is due, against the 23 proved at ROW_MAX 4.
+* The latency bound of ``binning_queue`` is one cycle above the worst case, ROW_MAX / 2 + 2 +
+  (ROW_MAX / 2 + 4) x R cycles for R of 1 or more, because the simulation twin uses the same
+  figure at R = 0, where the unit's schedule gives ROW_MAX / 2 + 3 (no proof runs at R = 0).
+  Outside the suite, the same harness proves the worst case itself as the bound at ROW_MAX 4
+  with R = 3, 5 and 11 and at ROW_MAX 8 with R = 5 and 11, in 7 to 23 s a task. On a copy of
+  the harness without its leaving-time invariant, abc bmc3 finds a beat that leaves later than
+  a bound one cycle lower at ROW_MAX 4 with R = 3 and 5 (steps 28 and 40) and at ROW_MAX 8
+  with R = 5 (step 52), so the worst case is reached there. The cover task reaches a beat that
+  leaves 16 cycles after it is due.
 * The pair of the neighbour unit and the binning unit is proved by composition only, at ROW_MAX 4
   and PIXELS_MAX 256 with the binning unit's output stalled for at most 3 cycles in a row. Its
   in-flight count and latency are proved for the binning unit alone, at ROW_MAX 4 and 8 with
@@ -998,8 +1014,11 @@ Limits
   at once, both narrower than the specification.
 * The block flags (PADDED, REPLACED, SATURATED, STARVED and the bad bit), the good-member count
   and the sums of the binning unit are not part of the proofs.
-* The input wait bound of ``binning`` is loose. At ROW_MAX 4 and R = 3 a bound of 6 cycles
-  fails and one of 11 cycles passes, and 7 to 10 were not tried.
+* The input wait bound of ``binning`` is three cycles above the worst case, ROW_MAX / 2 - 1 +
+  (ROW_MAX / 2 + 1) x R cycles for R of 2 or more. Outside the suite, pdr proves a wait of at
+  most 10 and 16 cycles at ROW_MAX 4 with R = 3 and 5 and of at most 28 cycles at ROW_MAX 8
+  with R = 5, and abc bmc3 finds a longer wait against each bound less one, at steps 16, 22
+  and 34.
 * Every ``binning`` and ``binning_queue`` property has its concurrent twin at the end of
   pmd_binning, so every simulation checks it: ``unbinned_tag_kept``, ``beat_index_of_view``,
   ``block_row_end``, ``beat_epoch_of_view``, ``beat_binned_of_view``, ``beat_not_early``,
@@ -1008,9 +1027,9 @@ Limits
   ``input_wait_bounded``. The neighbour unit's properties have theirs there too:
   ``output_is_arrival`` (order and the wide bit), ``output_held``, ``output_single_pixel`` and
   ``release_deadline``. The members twin compares the number of pixels that each block
-  absorbs, as the harness does, not which positions the unit summed. The latency twin takes R
-  as the longest output stall seen so far, which the proof covers only at ROW_MAX 4 and 8 with
-  R = 3.
+  absorbs, as the harness does, not which positions the unit summed. The latency and input
+  wait twins use the figures of the proofs, with R taken as the longest output stall seen so
+  far, and the proofs cover them only at ROW_MAX 4 and 8 with R = 3, 5 and 11.
 * The ``binning_owed`` proof covers every binned view whose last pixel has entered and whose
   last beat has not left, which includes every view that owes blocks, at the unit's boundary
   only. That the view sequencer's count is the sum of the unit's and those of the stages around

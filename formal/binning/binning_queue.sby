@@ -7,6 +7,10 @@ order_row8
 members_row8
 flight_row8
 latency_row8
+latency_r5
+latency_row8_r5
+latency_r11
+latency_row8_r11
 order_free
 members_free
 cover
@@ -33,6 +37,10 @@ flight: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8
 flight_row8: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b1000 --top pmd_binning_queue_formal
 latency: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
 latency_row8: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=3 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
+latency_r5: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=5 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
+latency_row8_r5: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=5 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
+latency_r11: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=8 -D PMD_ROW_MAX=4 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=11 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
+latency_row8_r11: read_slang -D SYNTHESIS -D PMD_BINS=2 -D PMD_LANES=4 -D PMD_PIXELS_MAX=16 -D PMD_ROW_MAX=8 pmd_pkg.sv pmd_ram_1p.sv pmd_fifo.sv pmd_binning.sv pmd_binning_queue_formal.sv -G STALL_MAX=11 -G CHECKS=4'b0100 --top pmd_binning_queue_formal
 prep -top pmd_binning_queue_formal
 
 [files]

@@ -4,10 +4,10 @@ module pmd_binning_flow_formal
 #(
     parameter pmd_cfg_t    CFG            = PMD_CFG_DEFAULT,
     parameter int unsigned STALL_MAX      = 3,
-    parameter int unsigned WAIT_BASE      = ((CFG.ROW_MAX >> 1) + 1) << 1,
+    parameter int unsigned WAIT_BASE      = (CFG.ROW_MAX >> 1) + 2,
     parameter int unsigned WAIT_STALLS    = (CFG.ROW_MAX >> 1) + 1,
-    parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
-    parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
+    parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 3,
+    parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 4,
     parameter logic [3:0]  CHECKS         = 4'b1111,  // latency, input wait, members and order
     parameter logic        CHECK_OWED     = 1'b0
 ) (

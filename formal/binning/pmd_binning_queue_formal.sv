@@ -4,8 +4,8 @@ module pmd_binning_queue_formal
 #(
     parameter pmd_cfg_t    CFG            = PMD_CFG_DEFAULT,
     parameter int unsigned STALL_MAX      = 3,
-    parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 6,
-    parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 3,
+    parameter int unsigned LATENCY_BASE   = (CFG.ROW_MAX >> 1) + 3,
+    parameter int unsigned LATENCY_STALLS = (CFG.ROW_MAX >> 1) + 4,
     parameter logic [3:0]  CHECKS         = 4'b1111,  // in-flight count, latency, members and order
     parameter bit          FREE_DATA      = 1'b0,
     parameter int unsigned DATA_W         = 1024
