@@ -69,6 +69,7 @@ LOAD_START = 1 << 0
 LOAD_QUIESCE = 1 << 1
 LOAD_BUSY = 1 << 0
 LOAD_PENDING = 1 << 1
+LOAD_HOLDING = 1 << 2
 IRQ_LOAD_DONE = 1 << 0
 IRQ_LOAD_ERROR = 1 << 1
 IRQ_COMMIT_DONE = 1 << 2
@@ -324,7 +325,11 @@ class Testbench:
             if not access["write"]:
                 check = self.read_checks.popleft() if self.read_checks else True
                 access["read"] = [access["address"], None, None]
-                access["event"] = (cycle, "read" if check else "unchecked read", access["read"])
+                kind = "read" if check is True else "unchecked read"
+                if check is not True and check:
+                    kind = "masked read"
+                    access["read"].append(check)
+                access["event"] = (cycle, kind, access["read"])
                 self.events.append(access["event"])
             self.apb_access = access
         access["cycles"] += 1
@@ -340,7 +345,7 @@ class Testbench:
         pslverr = int(dut.s_apb_pslverr.value)
         if access["write"]:
             return (access["address"], int(dut.s_apb_pwdata.value), int(dut.s_apb_pstrb.value), pslverr)
-        access["read"][1:] = [int(dut.s_apb_prdata.value), pslverr]
+        access["read"][1:3] = [int(dut.s_apb_prdata.value), pslverr]
         return None
 
     def _check_reset_outputs(self, dut):
@@ -398,7 +403,7 @@ class Testbench:
         while position:
             event_cycle, kind, _ = self.events[position - 1]
             if event_cycle < commit_cycle or event_cycle == commit_cycle and \
-                    kind in ("offer", "read", "unchecked read"):
+                    kind in ("offer", "read", "masked read", "unchecked read"):
                 break
             position -= 1
         self.calibrated = True
@@ -416,7 +421,7 @@ class Testbench:
         idle = 0
         while events and events[0][0] <= up_to:
             cycle, kind, payload = events.popleft()
-            if kind in ("read", "unchecked read") and payload[1] is None:
+            if kind in ("read", "masked read", "unchecked read") and payload[1] is None:
                 # still in its access phase: wait for it, unless it has taken too long
                 if up_to - cycle >= EVENT_LAG:
                     raise TestbenchError(f"APB read 0x{payload[0]:03x} from cycle {cycle} has no "
@@ -441,9 +446,11 @@ class Testbench:
             elif kind == "out":
                 model.check_output(payload[0], payload[1])
                 self.output_log.append(payload)
-            elif kind == "read":
-                address, data, pslverr = payload
+            elif kind in ("read", "masked read"):
+                address, data, pslverr = payload[:3]
                 expected = model.apb_read(address, header=self._header_at(cycle))
+                if kind == "masked read":
+                    expected = expected._replace(mask=expected.mask & payload[3])
                 self.compared_reads.append((cycle, address, data, expected))
                 if bool(expected.pslverr) != bool(pslverr) or \
                         (data & expected.mask) != (expected.data & expected.mask):
@@ -470,9 +477,9 @@ class Testbench:
                 model.commit_observed()
             elif kind == "reset":
                 model.reset()
-            if kind in ("read", "unchecked read"):
+            if kind in ("read", "masked read", "unchecked read"):
                 for watcher in self.read_watchers:
-                    watcher(*payload)
+                    watcher(*payload[:3])
             self._check_model(cycle, kind)
         if idle:
             model.clock(idle_cycle)
@@ -529,7 +536,8 @@ class Testbench:
         await self.apb.write(address, data, strb=strobe, error_expected=error)
 
     async def read(self, address, error=False, check=True):
-        """An APB read; the monitor compares it with the model unless check is False."""
+        """An APB read; the monitor compares it with the model unless check is False. A mask as
+        check compares only its bits."""
         self.read_checks.append(check)
         return await self.apb.read(address, error_expected=error)
 
@@ -594,11 +602,11 @@ class Testbench:
     async def wait_list_end(self, limit=200_000, poll=16):
         """Poll LOAD_STATUS until no list is requested, held or running; returns it.
 
-        The model predicts ERROR and INDEX for the state after the list, so only the read
-        after the end is compared with it.
+        The model predicts ERROR and INDEX for the state after the list, so the polls compare
+        only BUSY, PENDING and HOLDING, and the read after the end the whole word.
         """
         for _ in range(limit // poll):
-            status = await self.read(LOAD_STATUS, check=False)
+            status = await self.read(LOAD_STATUS, check=LOAD_BUSY | LOAD_PENDING | LOAD_HOLDING)
             if not status & LOAD_BUSY:
                 return await self.read(LOAD_STATUS)
             await self.cycles(poll)
@@ -734,6 +742,7 @@ class Testbench:
         counts = []
         for address, name, bit in ((LOAD_STATUS, "BUSY", LOAD_BUSY),
                                    (LOAD_STATUS, "PENDING", LOAD_PENDING),
+                                   (LOAD_STATUS, "HOLDING", LOAD_HOLDING),
                                    (STATUS, "HOLD", STATUS_HOLD)):
             values = [data & bit for _, read_address, data, expected in self.compared_reads
                       if read_address == address and expected.mask & bit]
